@@ -57,6 +57,7 @@ package ct_pkg;
   localparam int unsigned GCL_DEPTH = 256;
   localparam int unsigned GCL_AW = 8;
   localparam int unsigned SEQ_W = 16;
+  localparam int unsigned METER_LAT = 3;
 
   // time
   localparam int unsigned PTP_W = 80;
@@ -186,6 +187,27 @@ package ct_pkg;
     TOP_LOOKUP = 3'd4,
     TOP_FLUSH  = 3'd5
   } tbl_op_e;
+
+  // units that own tables; ids without an owner go to the lookup stage, which answers TST_BAD_OP
+  typedef enum logic [2:0] {
+    TGT_LOOKUP = 3'd0,
+    TGT_SCHED  = 3'd1,
+    TGT_PSFP   = 3'd2,
+    TGT_STATS  = 3'd3,
+    TGT_FRER   = 3'd4
+  } tbl_tgt_e;
+
+  localparam int unsigned NUM_TBL_TGT = 5;
+
+  function automatic tbl_tgt_e tbl_target(input tbl_id_e id);
+    case (id)
+      TBL_GCL: return TGT_SCHED;
+      TBL_GATE, TBL_GATE_LIST, TBL_METER: return TGT_PSFP;
+      TBL_STREAM_CNT: return TGT_STATS;
+      TBL_RCVY, TBL_RCVY_CNT: return TGT_FRER;
+      default: return TGT_LOOKUP;
+    endcase
+  endfunction
 
   typedef enum logic [2:0] {
     TST_OK        = 3'd0,
@@ -428,6 +450,20 @@ package ct_pkg;
     logic ipv_valid;
     pcp_t ipv;
   } gate_state_t;
+
+  // meter outcome of one frame; yellow frames leave with DEI set
+  typedef struct packed {
+    logic drop;
+    logic yellow;
+  } meter_res_t;
+
+  // stream filter outcome of one frame that has a stream, for the per-stream counters
+  typedef struct packed {
+    stream_t stream;
+    logic    sdu_fail;
+    logic    gate_fail;
+    logic    meter_red;
+  } psfp_ev_t;
 
   // completion of one copy by an egress context
   typedef struct packed {

@@ -59,7 +59,6 @@ module ct_switch
   logic commit_flip;
   /* verilator lint_on UNUSEDSIGNAL */
   logic sync_req;
-  logic sync_done;
   logic [1:0] ver_busy;
   logic init_done;
 
@@ -69,6 +68,18 @@ module ct_switch
   logic tbl_req_ready;
   logic tbl_rsp_valid;
   tbl_rsp_t tbl_rsp;
+  logic sync_all_done;
+  logic [NUM_TBL_TGT-1:0] tgt_req_valid;
+  logic [NUM_TBL_TGT-1:0] tgt_req_ready;
+  logic [NUM_TBL_TGT-1:0] tgt_rsp_valid;
+  tbl_rsp_t [NUM_TBL_TGT-1:0] tgt_rsp;
+  logic [NUM_TBL_TGT-1:0] tgt_sync_done;
+  // completed commands, for units that track what was staged
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tbl_done_valid;
+  tbl_req_t tbl_done_req;
+  tbl_rsp_t tbl_done_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ingress side
   logic [NUM_PORTS-1:0] alloc_valid;
@@ -194,7 +205,7 @@ module ct_switch
       .flip_o         (commit_flip),
       .ver_busy_i     (ver_busy),
       .sync_req_o     (sync_req),
-      .sync_done_i    (sync_done),
+      .sync_done_i    (sync_all_done),
       .tbl_req_valid_o(tbl_req_valid),
       .tbl_req_o      (tbl_req),
       .tbl_req_ready_i(tbl_req_ready),
@@ -204,6 +215,78 @@ module ct_switch
       .cnt_rd_en_o    (cnt_rd_en),
       .cnt_rd_addr_o  (cnt_rd_addr),
       .cnt_rd_data_i  (cnt_rd_data)
+  );
+
+  ct_tbl_route u_tbl_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .req_valid_i    (tbl_req_valid),
+      .req_i          (tbl_req),
+      .req_ready_o    (tbl_req_ready),
+      .rsp_valid_o    (tbl_rsp_valid),
+      .rsp_o          (tbl_rsp),
+      .sync_req_i     (sync_req),
+      .sync_done_o    (sync_all_done),
+      .tgt_req_valid_o(tgt_req_valid),
+      .tgt_req_ready_i(tgt_req_ready),
+      .tgt_rsp_valid_i(tgt_rsp_valid),
+      .tgt_rsp_i      (tgt_rsp),
+      .tgt_sync_done_i(tgt_sync_done),
+      .done_valid_o   (tbl_done_valid),
+      .done_req_o     (tbl_done_req),
+      .done_rsp_o     (tbl_done_rsp)
+  );
+
+  // gate control lists: not built
+  ct_tbl_stub u_sched_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_valid_i(tgt_req_valid[TGT_SCHED]),
+      .req_i      (tbl_req),
+      .req_ready_o(tgt_req_ready[TGT_SCHED]),
+      .rsp_valid_o(tgt_rsp_valid[TGT_SCHED]),
+      .rsp_o      (tgt_rsp[TGT_SCHED]),
+      .sync_req_i (sync_req),
+      .sync_done_o(tgt_sync_done[TGT_SCHED])
+  );
+
+  // stream gates and meters: not built
+  ct_tbl_stub u_psfp_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_valid_i(tgt_req_valid[TGT_PSFP]),
+      .req_i      (tbl_req),
+      .req_ready_o(tgt_req_ready[TGT_PSFP]),
+      .rsp_valid_o(tgt_rsp_valid[TGT_PSFP]),
+      .rsp_o      (tgt_rsp[TGT_PSFP]),
+      .sync_req_i (sync_req),
+      .sync_done_o(tgt_sync_done[TGT_PSFP])
+  );
+
+  // per-stream counters: not built
+  ct_tbl_stub u_stats_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_valid_i(tgt_req_valid[TGT_STATS]),
+      .req_i      (tbl_req),
+      .req_ready_o(tgt_req_ready[TGT_STATS]),
+      .rsp_valid_o(tgt_rsp_valid[TGT_STATS]),
+      .rsp_o      (tgt_rsp[TGT_STATS]),
+      .sync_req_i (sync_req),
+      .sync_done_o(tgt_sync_done[TGT_STATS])
+  );
+
+  // sequence recovery: not built
+  ct_tbl_stub u_frer_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_valid_i(tgt_req_valid[TGT_FRER]),
+      .req_i      (tbl_req),
+      .req_ready_o(tgt_req_ready[TGT_FRER]),
+      .rsp_valid_o(tgt_rsp_valid[TGT_FRER]),
+      .rsp_o      (tgt_rsp[TGT_FRER]),
+      .sync_req_i (sync_req),
+      .sync_done_o(tgt_sync_done[TGT_FRER])
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx
@@ -267,13 +350,13 @@ module ct_switch
       .learn_valid_i     (learn_valid),
       .learn_i           (learn),
       .learn_fail_o      (learn_fail),
-      .tbl_req_valid_i   (tbl_req_valid),
+      .tbl_req_valid_i   (tgt_req_valid[TGT_LOOKUP]),
       .tbl_req_i         (tbl_req),
-      .tbl_req_ready_o   (tbl_req_ready),
-      .tbl_rsp_valid_o   (tbl_rsp_valid),
-      .tbl_rsp_o         (tbl_rsp),
+      .tbl_req_ready_o   (tgt_req_ready[TGT_LOOKUP]),
+      .tbl_rsp_valid_o   (tgt_rsp_valid[TGT_LOOKUP]),
+      .tbl_rsp_o         (tgt_rsp[TGT_LOOKUP]),
       .sync_req_i        (sync_req),
-      .sync_done_o       (sync_done),
+      .sync_done_o       (tgt_sync_done[TGT_LOOKUP]),
       .init_done_o       (cls_init_done)
   );
 
