@@ -31,11 +31,14 @@ module ct_cfg
     output port_cfg_t [          1:0][NUM_PORTS-1:0] port_cfg_bank_o,
     output glob_cfg_t                                glob_cfg_o,
 
-    output logic       ver_o,
-    output logic       flip_o,
-    input  logic [1:0] ver_busy_i,
-    output logic       sync_req_o,
-    input  logic       sync_done_i,
+    output logic        ver_o,
+    output logic        flip_o,
+    output logic        commit_pending_o,
+    output time_t       commit_eff_o,
+    input  logic        latent_error_i,
+    input  logic  [1:0] ver_busy_i,
+    output logic        sync_req_o,
+    input  logic        sync_done_i,
 
     output logic     tbl_req_valid_o,
     output tbl_req_t tbl_req_o,
@@ -538,6 +541,9 @@ module ct_cfg
     if (tbl_done) begin
       irq_status_d.table_done = 1'b1;
     end
+    if (latent_error_i) begin
+      irq_status_d.latent_error = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -605,6 +611,7 @@ module ct_cfg
   end
 
   assign ready_o = ready_q;
+  assign commit_eff_o = commit_effective;
 
   // commit engine
   assign commit_arm = write && (sel_q.id == REG_COMMIT_CTRL) && commit_ctrl.arm;
@@ -621,6 +628,7 @@ module ct_cfg
       .cycle_i     (commit_cycle_q),
       .tbl_busy_i  (tbl_busy),
       .armed_o     (commit_armed),
+      .pending_o   (commit_pending_o),
       .syncing_o   (commit_syncing),
       .last_done_o (commit_last_done),
       .last_error_o(commit_last_error),

@@ -17,6 +17,7 @@ module ct_commit
     input logic                tbl_busy_i,
 
     output logic               armed_o,
+    output logic               pending_o,
     output logic               syncing_o,
     output logic               last_done_o,
     output logic               last_error_o,
@@ -222,6 +223,7 @@ module ct_commit
   end
 
   assign armed_o = state_q inside {ST_WAIT_TABLE, ST_DIVIDE, ST_ADJUST, ST_SUM, ST_ARMED};
+  assign pending_o = (state_q == ST_ARMED);
   assign syncing_o = state_q inside {ST_SETTLE, ST_DRAIN, ST_SYNC};
   assign last_done_o = last_done_q;
   assign last_error_o = last_error_q;

@@ -19,6 +19,18 @@ module ct_decide
     output logic       learn_valid_o,
     output learn_req_t learn_o,
 
+    // meters move in step with this pipeline
+    output logic       meter_advance_o,
+    output logic       meter_req_valid_o,
+    output meter_req_t meter_req_o,
+    // the meter result joins the decision once the meters are built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  meter_res_t meter_res_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic     psfp_ev_valid_o,
+    output psfp_ev_t psfp_ev_o,
+
     output logic           drop_valid_o,
     output drop_ev_t       drop_o,
     output logic           pass_valid_o,
@@ -231,6 +243,23 @@ module ct_decide
       s3_learn_req_q.sa <= s2_q.rec.sa;
     end
   end
+
+  // meter request for frames that passed the filter and the gate
+  assign meter_advance_o = advance;
+  assign meter_req_valid_o = advance && s1_valid_q && s1_stream_active && s1_cls.scfg.meter_en
+                           && !(s1_reason inside {DROP_VLAN_FILTER, DROP_SDU, DROP_GATE_CLOSED});
+  assign meter_req_o.ver = s1_rec.ver;
+  assign meter_req_o.meter = s1_cls.scfg.meter;
+  assign meter_req_o.length = s1_rec.length;
+  assign meter_req_o.dei = s1_cls.dei;
+
+  // stream filter outcome, once per frame with a stream
+  assign psfp_ev_valid_o = advance && s1_valid_q && s1_stream_active
+                         && (s1_reason != DROP_VLAN_FILTER);
+  assign psfp_ev_o.stream = s1_cls.stream;
+  assign psfp_ev_o.sdu_fail = (s1_reason == DROP_SDU);
+  assign psfp_ev_o.gate_fail = (s1_reason == DROP_GATE_CLOSED);
+  assign psfp_ev_o.meter_red = 1'b0;
 
   // hand over, one record per accepted enqueue
   logic s3_fire;

@@ -451,6 +451,14 @@ package ct_pkg;
     pcp_t ipv;
   } gate_state_t;
 
+  // meter request from the decision pipeline, in decision order
+  typedef struct packed {
+    logic   ver;
+    meter_t meter;
+    len_t   length;
+    logic   dei;
+  } meter_req_t;
+
   // meter outcome of one frame; yellow frames leave with DEI set
   typedef struct packed {
     logic drop;

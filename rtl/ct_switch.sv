@@ -54,9 +54,11 @@ module ct_switch
   port_cfg_t [1:0][NUM_PORTS-1:0] port_cfg_bank;
   glob_cfg_t glob_cfg;
   logic oper_ver;
-  // the flip pulse is for units that act in the flip cycle itself; none does yet
+  // commit timing is for the schedules, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic commit_flip;
+  logic commit_pending;
+  time_t commit_eff;
   /* verilator lint_on UNUSEDSIGNAL */
   logic sync_req;
   logic [1:0] ver_busy;
@@ -121,6 +123,17 @@ module ct_switch
   port_t dec_pass_port;
   logic [1:0] dec_ver_busy;
   logic [NUM_PORTS-1:0] learn_fail;
+  logic meter_advance;
+  logic meter_req_valid;
+  meter_req_t meter_req;
+  meter_res_t meter_res;
+  // per-stream counters and recovery are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic psfp_ev_valid;
+  psfp_ev_t psfp_ev;
+  logic meter_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic latent_error;
 
   // queues and buffer
   logic q_free_valid;
@@ -181,40 +194,43 @@ module ct_switch
                    | rx_ver_busy[7];
 
   ct_cfg u_cfg (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .paddr_i        (paddr_i),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .pprot_i        (pprot_i),
-      .prdata_o       (prdata_o),
-      .pready_o       (pready_o),
-      .pslverr_o      (pslverr_o),
-      .irq_o          (irq_o),
-      .now_i          (now),
-      .time_step_i    (time_step),
-      .init_done_i    (init_done),
-      .ready_o        (ready_o),
-      .port_cfg_o     (port_cfg),
-      .port_cfg_bank_o(port_cfg_bank),
-      .glob_cfg_o     (glob_cfg),
-      .ver_o          (oper_ver),
-      .flip_o         (commit_flip),
-      .ver_busy_i     (ver_busy),
-      .sync_req_o     (sync_req),
-      .sync_done_i    (sync_all_done),
-      .tbl_req_valid_o(tbl_req_valid),
-      .tbl_req_o      (tbl_req),
-      .tbl_req_ready_i(tbl_req_ready),
-      .tbl_rsp_valid_i(tbl_rsp_valid),
-      .tbl_rsp_i      (tbl_rsp),
-      .free_count_i   (free_count),
-      .cnt_rd_en_o    (cnt_rd_en),
-      .cnt_rd_addr_o  (cnt_rd_addr),
-      .cnt_rd_data_i  (cnt_rd_data)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .paddr_i         (paddr_i),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .irq_o           (irq_o),
+      .now_i           (now),
+      .time_step_i     (time_step),
+      .init_done_i     (init_done),
+      .ready_o         (ready_o),
+      .port_cfg_o      (port_cfg),
+      .port_cfg_bank_o (port_cfg_bank),
+      .glob_cfg_o      (glob_cfg),
+      .ver_o           (oper_ver),
+      .flip_o          (commit_flip),
+      .commit_pending_o(commit_pending),
+      .commit_eff_o    (commit_eff),
+      .latent_error_i  (latent_error),
+      .ver_busy_i      (ver_busy),
+      .sync_req_o      (sync_req),
+      .sync_done_i     (sync_all_done),
+      .tbl_req_valid_o (tbl_req_valid),
+      .tbl_req_o       (tbl_req),
+      .tbl_req_ready_i (tbl_req_ready),
+      .tbl_rsp_valid_i (tbl_rsp_valid),
+      .tbl_rsp_i       (tbl_rsp),
+      .free_count_i    (free_count),
+      .cnt_rd_en_o     (cnt_rd_en),
+      .cnt_rd_addr_o   (cnt_rd_addr),
+      .cnt_rd_data_i   (cnt_rd_data)
   );
 
   ct_tbl_route u_tbl_route (
@@ -360,6 +376,13 @@ module ct_switch
       .init_done_o       (cls_init_done)
   );
 
+  // meters: not built, every frame is green
+  assign meter_res = '0;
+  assign meter_unused = ^{meter_advance, meter_req_valid, meter_req};
+
+  // recovery: not built
+  assign latent_error = 1'b0;
+
   ct_stream_gates u_stream_gates (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -371,23 +394,29 @@ module ct_switch
   );
 
   ct_decide u_decide (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .port_cfg_i     (port_cfg),
-      .port_cfg_bank_i(port_cfg_bank),
-      .rec_valid_i    (rec_valid),
-      .rec_i          (rec),
-      .rec_ready_o    (rec_ready),
-      .enq_valid_o    (enq_valid),
-      .enq_o          (enq),
-      .enq_ready_i    (enq_ready),
-      .learn_valid_o  (learn_valid),
-      .learn_o        (learn),
-      .drop_valid_o   (dec_drop_valid),
-      .drop_o         (dec_drop),
-      .pass_valid_o   (dec_pass_valid),
-      .pass_port_o    (dec_pass_port),
-      .ver_busy_o     (dec_ver_busy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .port_cfg_i       (port_cfg),
+      .port_cfg_bank_i  (port_cfg_bank),
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .rec_ready_o      (rec_ready),
+      .enq_valid_o      (enq_valid),
+      .enq_o            (enq),
+      .enq_ready_i      (enq_ready),
+      .learn_valid_o    (learn_valid),
+      .learn_o          (learn),
+      .meter_advance_o  (meter_advance),
+      .meter_req_valid_o(meter_req_valid),
+      .meter_req_o      (meter_req),
+      .meter_res_i      (meter_res),
+      .psfp_ev_valid_o  (psfp_ev_valid),
+      .psfp_ev_o        (psfp_ev),
+      .drop_valid_o     (dec_drop_valid),
+      .drop_o           (dec_drop),
+      .pass_valid_o     (dec_pass_valid),
+      .pass_port_o      (dec_pass_port),
+      .ver_busy_o       (dec_ver_busy)
   );
 
   ct_buffer u_buffer (
