@@ -150,7 +150,7 @@ Port arrays are packed and indexed by port number. Port ``p`` uses ``rx_tdata_i[
    * - ``hold_o``
      - out
      - 8
-     - hold request to the MAC merge sublayer (low in this release)
+     - hold request to the MAC merge sublayer, see `Gates and hold at the port`_
    * - ``ptp_time_i``
      - in
      - 80
@@ -247,7 +247,8 @@ outside ``tkeep`` are zero.
 Every egress ``tvalid`` is low while ``ready_o`` is low. A frame cut by reset on egress
 never gets its ``tlast``, and the MAC must discard it when ``ready_o`` falls.
 
-``hold_o`` is low in this release, because no gate control list is built.
+The gate control list of each port decides when a frame may start on either stream and
+drives ``hold_o``, see `Scheduled traffic`_.
 
 Time
 ~~~~
@@ -617,7 +618,152 @@ Performance
        its effective time on every port, with no loss or duplication on unchanged streams
    * - Scheduled start
      - a scheduled frame starts within 2 cycles of its gate opening, and no frame starts
-       that would run past its gate's close (applies once gate control lists are built)
+       that would run past its gate's close
+
+Scheduled traffic
+-----------------
+
+Each port runs a gate control list (802.1Qbv) that opens and closes the transmission gates
+of its eight classes and drives ``hold_o``. A list has up to 256 entries in TBL_GCL and is
+described by the port's PORT_GCL_LEN, PORT_CYCLE_TIME and PORT_CYCLE_EXT registers. The
+lists are staged and committed like every other table (see `Commit`_), and a list starts
+its first cycle at the effective time of the commit that wrote it.
+
+Timeline
+~~~~~~~~
+
+An entry holds the gate states (bit ``c`` set opens class ``c``), an operation and an
+interval in nanoseconds (see `Gate control list table`_). A running list with length ``N``
+of 1 or more and cycle time ``C`` of 1 or more repeats cycles. The first cycle starts at
+the list's start time ``P`` and cycle ``n`` normally starts at ``P + n * C`` and lasts
+``C``. Within a cycle that starts at ``S`` and lasts ``L``, the entries are laid out in
+index order, each starting where the previous one ended. They form the list's segments:
+
+* entry ``i`` below ``N - 1`` covers ``[S + o(i), S + min(o(i) + interval(i), L))``, where
+  ``o(i)`` is the sum of the intervals of entries 0 to ``i - 1``, and forms no segment when
+  that range is empty (an interval of 0, or an entry that starts at or after the cycle end);
+* entry ``N - 1`` covers ``[S + o(N - 1), S + L)``, so it is cut at the cycle end or
+  stretched to it, and forms no segment when ``o(N - 1)`` is at or after ``L``.
+
+The state of the list at time ``t`` is that of the segment that covers ``t``. It consists
+of the eight gate states and a hold state. The hold state of a segment is 1 after
+set-and-hold-MAC, 0 after set-and-release-MAC, and that of the previous segment after
+set-gate-states. The first segment of a list that starts at a commit or a restart takes
+hold state 0 for set-gate-states.
+
+A port whose running list has length 0 or cycle time 0 has every gate open and hold state
+0 at all times. This is the state after reset, because every list register resets to 0.
+
+Every segment must last at least 128 ns. A list with shorter segments is not supported:
+its gate states and ``hold_o`` can change late.
+
+Gates and hold at the port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate and guard band check is applied when the first beat of a frame becomes valid on
+``tx_e`` or ``tx_p``. Let ``t = now(m - 2)`` for a first beat that becomes valid in cycle
+``m``. The first beat of a frame of class ``c`` can become valid in cycle ``m`` only if
+
+* gate ``c`` is open at ``t``, and
+* ``W + 16 <= E(c) - now(m - 3)``, where ``W`` is the frame's wire time (see `Guard band`_)
+  and ``E(c)`` is the close time of class ``c`` as seen from ``t``.
+
+A frame that is ready in its egress context, on a stream whose previous frame has ended,
+starts in the first cycle ``m`` that passes this check. The 16 ns cover the cycles from the
+check to the valid beat, so a frame whose first beat is taken when it becomes valid ends
+before its gate closes. A scheduled frame that was chosen early enough starts 2 cycles
+after the first cycle whose block time is at or after its gate's opening time.
+
+Frames are chosen for the egress contexts ahead of their gates. The scheduler checks the
+gate and the guard band at the look-ahead time ``now + 64`` ns (the egress lead), so the
+chosen frame's first cells are read while the gate is still closed, and the first beat is
+held in the context until the check above passes. A frame chosen for a window in which it
+does not fit when its stream becomes free (because the previous frame ran long) waits in its
+context for the next window of its class in which it fits, and the stream is blocked until
+then.
+
+``hold_o`` follows the hold state, advanced by the port's PORT_HOLD_ADV (``A_h``) and
+PORT_REL_ADV (``A_r``) in nanoseconds. With ``t = now(m - 2)`` and ``H(x)`` the hold state
+at time ``x``, ``hold_o`` in cycle ``m`` is
+
+* ``H(t + A_h) OR H(t + A_r)`` when ``A_h >= A_r``,
+* ``H(t + A_h) AND H(t + A_r)`` when ``A_h < A_r``.
+
+``hold_o`` therefore rises ``A_h`` before a set-and-hold segment and falls ``A_r`` before
+the set-and-release segment that ends it, as long as the hold lasts longer than
+``|A_h - A_r|``. When ``t + A_h`` or ``t + A_r`` lies beyond the window of four segments
+(see `Guard band`_), the hold state of the fourth segment is used. The hold request does not
+stop ``tx_p`` in the block, and the MAC merge sublayer acts on it.
+
+Guard band
+~~~~~~~~~~
+
+The wire time ``W`` of a frame of ``B`` bytes (``copy_len``, without FCS) counts the
+minimum frame size, FCS, preamble and start delimiter and the inter-frame gap::
+
+    bytes = max(B, 60) + 24
+    W     = ceil(bytes * 8 / rate)   ns, rate in Gb/s from PORT_SPEED
+
+so ``W`` is ``ceil(0.8 * bytes)`` at 10G, ``ceil(3.2 * bytes)`` at 2.5G, ``8 * bytes`` at
+1G and ``80 * bytes`` at 100M.
+
+The close time ``E(c)`` seen from time ``t`` is found on a window of four segments: the
+segment that covers ``t`` and the next three segments of the timeline. These follow the cycle
+wrap and, while a commit is pending, the new list after the effective time (see
+`Commit of a list`_). If gate ``c`` is closed in the segment that covers ``t``, the class
+does not pass. Otherwise ``E(c)`` is the end of the last segment of the unbroken run of
+segments, starting with the one that covers ``t``, in which gate ``c`` is open. When gate
+``c`` is open in all four segments, ``E(c)`` is the end of the fourth one. This is
+conservative: with segments shorter than a quarter of the longest frame's wire time, a long
+frame of a class that is open across many short segments can be refused although it would
+fit before the real close. A segment boundary where a class stays open is never a close,
+so a frame can run across it.
+
+Commit of a list
+~~~~~~~~~~~~~~~~
+
+A port's list is written in a staging when TBL_GCL WRITE reaches any entry of the port, or
+when the admin PORT_GCL_LEN, PORT_CYCLE_TIME or PORT_CYCLE_EXT of the port is written. The
+written flags are cleared when the sync of the next commit ends. A commit restarts only
+the written lists. An unwritten list keeps running across the flip with its own entries,
+cycle start and remaining time, as if no commit had taken place.
+
+For a written list, let ``T`` be the effective time. The new list (the admin entries and
+registers) starts its first cycle at ``T``, so ``P = T``. The old list runs up to ``T``,
+and its cycle in which ``T`` falls is ended there:
+
+* The old list decides at the start ``S`` of each of its cycles. If ``T`` is at or before
+  ``S + C + X`` (``X`` is the old list's PORT_CYCLE_EXT), that cycle ends at ``T``. It is
+  stretched when ``T`` is after ``S + C`` and cut when ``T`` is before it.
+* A cycle whose decision was taken before the effective time was known is cut at ``T`` if
+  ``T`` falls inside it, and otherwise ends normally.
+
+The decision for a cycle is taken when the cycle's first segment enters the engine's
+window, which holds the segment in force and up to four following segments. That is within
+4 cycles after the end of the segment five places before the cycle start. The effective
+time is known from the cycle after COMMIT_STATUS shows the commit armed with COMMIT_EFF
+final (see `Commit`_). A commit whose effective time is known at least one old cycle plus
+five segments before it is therefore always stretched or cut by the first rule.
+
+The segments of the new list follow ``T`` on the timeline, so the guard band treats ``T`` as
+a close for every class that the new list's first segment does not open, and a class open
+on both sides of ``T`` is not closed there. At ``T`` the hold state is that of the new
+list's first segment, and the advanced edges of ``hold_o`` are taken on the joined
+timeline. A new list with length 0 or cycle time 0 opens every gate with hold state 0 from
+``T``.
+
+A CANCEL of an armed commit restarts every written list as on a time step (see below),
+because its engine may already have joined the new list behind the effective time.
+
+Time steps
+~~~~~~~~~~
+
+On every time step (see `Time`_), every running list of length 1 or more restarts. Its
+new start is the first time ``P + n * C``, for any integer ``n``, at or after ``now + 1000``
+ns at the step, with ``P`` and ``C`` of the running list. From the step to that time every
+gate of the port is closed and the hold state is 0. A commit pending across a step keeps
+its effective time, and if it falls before the restart, the closed gap ends there and the
+new list starts at the effective time.
 
 Registers
 ---------
@@ -628,8 +774,10 @@ operational copy sits 0x80 above it in the same block. At a flip the admin bank 
 operational, and the sync after it copies the operational bank back into the admin bank.
 Per-frame settings (PVID, default PCP, VLAN filter enable, learning enable, priority map
 and MAX_FRAME_LEN) bind to the frame's version. Scheduling settings (PORT_SPEED,
-PORT_PREEMPT, PORT_QUEUE_LIMIT and PORT_LIMIT) act from the operational bank at the time
-they are used. AGE_CTRL and AGE_PERIOD are not banked and act at once.
+PORT_PREEMPT, PORT_QUEUE_LIMIT, PORT_LIMIT, PORT_HOLD_ADV and PORT_REL_ADV) act from the
+operational bank at the time they are used. PORT_GCL_LEN, PORT_CYCLE_TIME and
+PORT_CYCLE_EXT belong to the port's list and act when the list starts, see
+`Commit of a list`_. AGE_CTRL and AGE_PERIOD are not banked and act at once.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -800,6 +948,32 @@ Each port ``p`` has an admin block at ``0x1000 + 0x100 p`` and its operational c
      - RW
      - 1536
      - bits 12:0 cell limit of the port
+   * - 0x18
+     - PORT_GCL_LEN
+     - RW
+     - 0
+     - bits 8:0 number of entries of the gate control list, 0 to 256 (a value above 256
+       acts as 256)
+   * - 0x1C
+     - PORT_CYCLE_TIME
+     - RW
+     - 0
+     - cycle time of the list in ns
+   * - 0x20
+     - PORT_CYCLE_EXT
+     - RW
+     - 0
+     - cycle-time extension of the list in ns
+   * - 0x24
+     - PORT_HOLD_ADV
+     - RW
+     - 0
+     - bits 11:0 hold advance in ns
+   * - 0x28
+     - PORT_REL_ADV
+     - RW
+     - 0
+     - bits 11:0 release advance in ns
 
 The counters of port ``p`` are read-only words at ``0x2000 + 0x80 p + 4 i``, where ``i``
 is the counter index of `Counters`_.
@@ -883,8 +1057,13 @@ READ and LOOKUP.
      - READ, WRITE
      - stream handle, 0 to 1023
      - ``stream_cfg_t``, 115 bits
+   * - TBL_GCL
+     - 9
+     - READ, WRITE
+     - ``port * 256 + entry``, 0 to 2047
+     - ``gcl_entry_t``, 42 bits
 
-The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_GCL,
+The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY,
 TBL_STREAM_CNT, TBL_RCVY_CNT) and any operation not listed for a table end with
 TST_BAD_OP.
 
@@ -1157,11 +1336,63 @@ act on frames. The other fields are stored and read back.
      - 12
      - DATA0[11:0]
 
+Gate control list table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+TBL_GCL holds the gate control lists of the eight ports, 256 entries each, in an admin and
+an operational bank. After reset every entry is zero in both banks. READ takes the view
+from TBL_CMD, and WRITE goes to the admin bank. An index above 2047 ends with
+TST_BAD_INDEX. Only the first PORT_GCL_LEN entries of a port are used, see
+`Scheduled traffic`_.
+
+.. list-table:: ``gcl_entry_t`` (42 bits)
+   :header-rows: 1
+   :widths: 18 16 10 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``op``
+     - 41:40
+     - 2
+     - DATA1[9:8]
+   * - ``gates``
+     - 39:32
+     - 8
+     - DATA1[7:0]
+   * - ``interval``
+     - 31:0
+     - 32
+     - DATA0[31:0]
+
+.. list-table:: Gate operations (``gcl_op_e``)
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Code
+     - Name
+     - Hold state after the entry
+   * - 0
+     - GCL_SET_GATES
+     - unchanged
+   * - 1
+     - GCL_SET_AND_HOLD
+     - 1
+   * - 2
+     - GCL_SET_AND_RELEASE
+     - 0
+   * - 3
+     - (reserved)
+     - unchanged, as GCL_SET_GATES
+
 Commit
 ------
 
 Software stages changes in the admin views: the tables TBL_SID (results and key validity),
-TBL_FDB (static entries), TBL_VLAN and TBL_STREAM, the port registers and MAX_FRAME_LEN.
+TBL_FDB (static entries), TBL_VLAN, TBL_STREAM and TBL_GCL, the port registers and
+MAX_FRAME_LEN. How each gate control list changes at the effective time is given in
+`Commit of a list`_.
 It then writes COMMIT_TIME and COMMIT_CYCLE and sets ARM in COMMIT_CTRL.
 
 The engine decides an ARM with a lead of 4,000 ns, taking ``now`` as the block time of
@@ -1206,7 +1437,8 @@ CANCEL while armed, before the flip, disarms the commit, and the admin views kee
 staged contents. A CANCEL in the flip cycle ``k`` is too late, and the commit completes.
 CANCEL at any other time has no effect.
 
-A time step does not change an armed commit's effective time. The flip happens in the
+The sync also copies every operational gate control list into its admin bank. A time step
+does not change an armed commit's effective time. The flip happens in the
 first cycle whose block time is at or after it, so a forward step past the effective time
 flips at once (or when the computation ends, if the step came during it) and a backward
 step delays the flip.
@@ -1343,46 +1575,28 @@ Concurrent requests
    * - APB write against a commit flip
      - Admin writes are refused while armed, so the flip loads only values written before
        the ARM.
+   * - TBL_GCL command against the list engines
+     - The engines take the list RAMs first, and a command waits for a free cycle. A READ
+       of the operational view returns the entry as it is used.
+   * - Commit flip against a frame held for its gate
+     - A frame already chosen keeps its egress context, and its start is checked against
+       the joined timeline, so it starts only in a window of the new list in which it fits.
 
 Features not built yet
 ----------------------
 
-Gate control lists, credit-based shapers, the guard band, stream gates, meters, sequence
-generation, sequence recovery, splitting and hold are not built in this release. Their
-table identifiers answer every operation with TST_BAD_OP, their stream configuration bits
-(``gate_en``, ``meter_en``, ``seq_gen_en``, ``seq_rcvy_en``, ``split_en``,
-``oversize_block_en``) have no effect, their counters stay at zero, IRQ_STATUS bit 2 is
-never set and ``hold_o`` is low. Every class gate is open. PORT_SPEED only sets the order
-in which the lookup stage serves the ports (ports set to 10G first), because the guard
-band and the shapers that also use it are not built.
+Credit-based shapers, the per-class maximum SDU, stream gates, meters, sequence generation,
+sequence recovery and splitting are not built in this release. Their table identifiers
+answer every operation with TST_BAD_OP, their stream configuration bits (``gate_en``,
+``meter_en``, ``seq_gen_en``, ``seq_rcvy_en``, ``split_en``, ``oversize_block_en``) have no
+effect, their counters (DROP_OVERRUN among them) stay at zero and IRQ_STATUS bit 2 is never
+set. Strict priority alone selects among the eligible classes of a stream.
 
-Scheduling rules for the gate control list engine
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These rules bind the gate control list engine when it is built.
-
-* Each queue head is checked against the per-class maximum SDU in force when the frame
-  becomes head and again after every flip. A frame that is too long is discarded, its
-  cells are freed, and it is counted as DROP_OVERRUN, so a long frame queued before a
-  commit never blocks its class behind a short new window.
-* A commit that leaves a port's list unwritten does not restart it. Each list has a
-  written flag, only written lists start at the effective time, and an unwritten list
-  carries its current entry, cycle start and remaining time across the flip.
-* A frame chosen ahead of its gate stays at its queue head while it is prefetched.
-  ``tvalid`` rises only when the line is free, hold permits it and a fresh gate and
-  remaining-time check passes. Otherwise the prefetch is cancelled and the frame is chosen
-  again later.
-* On every time step (see `Time`_), which includes any forward advance of more than
-  16 ns in one cycle from the normal advance plus a servo correction, every schedule
-  restarts from the new time at its next cycle boundary.
-* The guard band finds the time to the class gate's next close across entries, wrapping
-  over the cycle, up to the longest frame time at the port speed. While a commit is
-  pending, the effective time counts as a close for every class that the new list does not
-  keep open.
-* An effective time that falls mid-cycle is reached by stretching the old cycle (within its
-  extension) or cutting it. If the commit was armed after the old cycle's decision point,
-  the old cycle is cut at the effective time.
-* At the effective time ``hold_o`` takes the value of the new list's first entry.
+When the per-class maximum SDU is built, each queue head is checked against the limit in
+force when the frame becomes head and again after every flip. A frame that is too long is
+discarded at the head, its cells are freed through the normal completion path, and it is
+counted as DROP_OVERRUN, so a long frame queued before a commit never blocks its class
+behind a short new window.
 
 Rules for the stream gates, meters and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

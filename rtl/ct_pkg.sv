@@ -65,6 +65,11 @@ package ct_pkg;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
   localparam int unsigned COMMIT_LEAD_NS = 4000;
   localparam int unsigned EGRESS_LEAD_CYCLES = 16;
+  localparam int unsigned EGRESS_LEAD_NS = 64;
+  localparam int unsigned GCL_RESTART_LEAD_NS = 1000;
+  localparam int unsigned GUARD_MARGIN_NS = 16;
+  localparam int unsigned GCL_LEN_W = GCL_AW + 1;
+  localparam int unsigned HOLD_ADV_W = 12;
 
   // register and table access
   localparam int unsigned APB_AW = 16;
@@ -282,6 +287,29 @@ package ct_pkg;
     logic       oversize_block_en;
     len_t       max_sdu;
   } stream_cfg_t;
+
+  // gate control list entry, one per port and index, in TBL_GCL
+  typedef enum logic [1:0] {
+    GCL_SET_GATES       = 2'd0,
+    GCL_SET_AND_HOLD    = 2'd1,
+    GCL_SET_AND_RELEASE = 2'd2,
+    GCL_RESERVED        = 2'd3
+  } gcl_op_e;
+
+  typedef struct packed {
+    gcl_op_e           op;
+    logic [NUM_TC-1:0] gates;
+    logic [31:0]       interval;
+  } gcl_entry_t;
+
+  // list and hold registers of a port, banked like port_cfg_t
+  typedef struct packed {
+    logic [GCL_LEN_W-1:0]  gcl_len;
+    logic [31:0]           cycle_time;
+    logic [31:0]           cycle_ext;
+    logic [HOLD_ADV_W-1:0] hold_adv;
+    logic [HOLD_ADV_W-1:0] rel_adv;
+  } sched_cfg_t;
 
   // operational configuration
   typedef struct packed {
