@@ -54,8 +54,12 @@ FCS on receive, and appends it and pads on transmit.
      - 4,096 entries
    * - Commit lead
      - 4,000 ns
+   * - Stream gates
+     - 256, with a shared pool of 1,024 gate control list entries
+   * - Meters
+     - 512 two-rate three-color meters
    * - Counters
-     - 20 per port, 32 bits, wrapping
+     - 22 words per port (two 64-bit byte counters), 6 per stream, wrapping
 
 Ports
 -----
@@ -480,9 +484,9 @@ reason:
    * - DROP_SDU
      - the stream's ``max_sdu`` is not zero and the frame length is greater
    * - DROP_GATE_CLOSED
-     - stream gate closed (not built yet, never counted)
+     - the stream's gate is closed at the frame's first-byte time
    * - DROP_METER_RED
-     - meter result red (not built yet, never counted)
+     - the stream's meter drops the frame
    * - DROP_SEQ_DISCARD
      - sequence recovery discard (not built yet, never counted)
    * - DROP_NO_DEST
@@ -490,6 +494,135 @@ reason:
 
 A frame that passes goes to the queue manager with its destination set. Copies refused
 there are counted per egress port (see `Queuing and admission`_).
+
+Stream filtering and policing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that has a stream is checked by its stream filter, which is the filter part of
+its TBL_STREAM entry. The checks follow the stream filter, stream gate and flow meter of
+IEEE 802.1Q-2018, clause 8.6.5.1, and run in the order of the decision drops table:
+
+* ``max_sdu`` not zero and the frame length greater than it gives DROP_SDU.
+* ``gate_en`` set and the stream gate ``gate`` closed at the frame's first-byte time gives
+  DROP_GATE_CLOSED.
+* ``meter_en`` set and the meter ``meter`` dropping the frame gives DROP_METER_RED.
+
+The frame length here is the received length without FCS, as in RX_BYTES.
+``oversize_block_en`` is stored and read back and has no effect. A frame whose gate is
+open and whose gate entry has an internal priority value (IPV) takes the IPV in place of
+its classified PCP when its class is looked up in PORT_PRIO_MAP. The PCP in the frame's
+tag is not changed by the IPV.
+
+Stream gates
+~~~~~~~~~~~~
+
+There are 256 stream gates. Each gate has an entry in TBL_GATE and a gate control list of
+``count`` entries taken from a shared pool of 1,024 entries (TBL_GATE_LIST), starting at
+pool index ``start``. Pool indices wrap from 1023 to 0. A pool entry holds a gate state
+(``open``, ``ipv_valid``, ``ipv``) and an interval in nanoseconds. A gate whose
+``count`` or ``cycle_time`` is zero has no running list and shows the state of its
+TBL_GATE entry all the time. After reset every gate shows the all-zero state, which is
+closed.
+
+A running list repeats in cycles of ``cycle_time`` nanoseconds. Within a cycle the
+entries run in list order, each for its interval. If the intervals end before the
+cycle does, the last entry's state holds until the cycle ends. An entry that reaches the
+end of the cycle is cut there, and the entries after it are skipped. The state of a gate
+at time ``T`` is the state of the entry in force at ``T``. Entry boundaries are computed
+from the list and never from the engine's progress, so a schedule does not drift.
+
+Gate lists change only at a commit. A gate whose TBL_GATE entry was written in the
+committed staging starts its new list (or shows its new fixed state) at the effective time
+``E``, with its first cycle starting at ``E``. Every other gate keeps running across the
+flip with its current cycle and entry. Pool entries are read from the operational bank
+when the engine reaches them, so software must write the TBL_GATE entry of every gate
+whose pool entries it changes.
+
+A gate that is written in the commit ends its old list at ``E``. Each old cycle that
+starts at ``C`` decides, at ``C``, how it ends:
+
+* If the effective time is known at block time ``C`` (the commit is armed and COMMIT_EFF
+  is valid in the cycle whose block time is ``C`` or earlier) and ``E`` is at most
+  ``C + cycle_time + cycle_ext``, the cycle ends at ``E``. When ``E`` is after
+  ``C + cycle_time`` the cycle is stretched and its last entry holds until ``E``, and
+  otherwise the cycle is cut at ``E``.
+* Otherwise the cycle ends at ``C + cycle_time``, or is cut at ``E`` if ``E`` comes
+  first. A commit armed after its cycle's decision point is therefore always a cut.
+
+A gate with no running list switches from its old fixed state to the new one at ``E``.
+
+A time step (see `Time`_) restarts every running list. From the first cycle in which the
+step is seen until the restart, the gate shows the state it had when the step was seen.
+The restart is a new cycle at the first boundary ``E0 + N * cycle_time`` (``N`` any
+integer, ``E0`` the effective time that started the list) at or after ``Ts + 65,536``,
+where ``Ts`` is the block time of the first cycle with the stepped time. Gates without a
+running list are not affected.
+
+Gate evaluation
+~~~~~~~~~~~~~~~
+
+The lookup stage evaluates the gate of a stream with ``gate_en`` once the stream is
+known, at the frame's first-byte time (the block time of the cycle its first beat was
+accepted). The gate engine serves the 256 gates round robin, one every two cycles, and
+keeps for each gate the two most recent transitions and the next one. The state returned
+is exact when both of these hold:
+
+* Every interval of the running lists is at least 10,000 ns. This includes the last
+  entry of a cycle up to the cycle's end, a cycle shortened by a cut, and the time from
+  ``E`` to the first boundary of the new list.
+* The lookup of the frame starts within 8,192 ns of its first byte. This always holds
+  on ports at 1 Gb/s and 10 Gb/s. At 100 Mb/s the parser needs up to 96 bytes
+  (7,680 ns) for the keys, which leaves 512 ns for the wait in the lookup stage.
+
+Below these limits the schedule itself is still followed, but a transition that comes
+less than 10,000 ns after the previous one can be reported late, and a frame looked up
+more than 8,192 ns after its first byte can be given the state of an earlier entry of its
+gate. No other state is ever reported.
+
+Meters
+~~~~~~
+
+There are 512 two-rate three-color meters after the bandwidth profile algorithm of
+MEF 10.3 for a single flow, as the flow meter of IEEE 802.1Q-2018 clause 8.6.5.1.3
+prescribes. Each meter has a committed bucket (rate ``cir``, size ``cbs``) and an excess
+bucket (rate ``eir``, size ``ebs``), both counted in tokens of 2\ :sup:`-20` byte. Rates
+are in units of 2\ :sup:`-20` byte per nanosecond (7,629.39 bit/s), and sizes in
+bytes. A frame of ``L`` bytes needs ``L * 2^20`` tokens.
+
+A frame reaches its meter when the decision pipeline meters it. Its arrival time ``t`` is
+the block time of that cycle, which is a few cycles after its last beat and later when the
+decision pipeline is backed up. Frames are metered one at a time in decision order, at
+most one a cycle, and each frame sees the buckets left by the frame before it on the same
+meter. Two frames of one meter in consecutive cycles give exactly the result of metering
+them one after the other, and the decision pipeline never waits for a meter. The
+parameters come from the bank of the frame's version.
+
+With ``C`` and ``E`` the bucket contents left by the previous frame at time ``t0``,
+``dt = t - t0`` and ``CBS = cbs * 2^20``, ``EBS = ebs * 2^20``, a frame is metered as
+follows. All values are exact integers.
+
+1. Refill. If ``dt`` is 2\ :sup:`32` ns or more, both buckets are full: ``C' = CBS``,
+   ``E' = EBS``. Otherwise ``S = C + cir * dt``, ``C' = min(S, CBS)``,
+   ``O = max(S - CBS, 0)`` and ``E' = min(E + eir * dt + (coupling ? O : 0), EBS)``.
+2. Color. The frame's input color is yellow if ``color_aware`` is set and the frame's
+   DEI is 1, and green otherwise. DEI is that of the outer tag as received, 0 for an
+   untagged frame. A green frame with ``L * 2^20 <= C'`` is green and takes its tokens
+   from ``C'``. Else a frame with ``L * 2^20 <= E'`` is yellow and takes its tokens from
+   ``E'``. Else it is red and takes no tokens.
+3. Mark all red. If ``mark_red_en`` is set and the meter's mark-all-red flag is set, the
+   frame is red and takes no tokens, whatever step 2 found. A red frame with
+   ``mark_red_en`` set sets the flag.
+4. Outcome. A red frame, and a yellow frame when ``drop_yellow`` is set, is dropped and
+   counted as DROP_METER_RED. A yellow frame that is not dropped leaves with DEI 1 in
+   every tagged copy. A green frame is not changed.
+
+The buckets keep their fractions, so no token is lost to rounding. A meter starts with
+full buckets and a clear flag after reset, and after every commit in whose staging its
+TBL_METER entry was written: the first frame metered after the flip finds ``C' = CBS`` and
+``E' = EBS`` of its own version's parameters, and its ``dt`` does not matter. The flag is
+cleared in no other way. Meters not written in the staging keep their buckets and flag
+across the commit. A frame of a stream whose ``meter_en`` is clear does not touch any
+meter.
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
@@ -883,10 +1016,29 @@ READ and LOOKUP.
      - READ, WRITE
      - stream handle, 0 to 1023
      - ``stream_cfg_t``, 115 bits
+   * - TBL_GATE
+     - 5
+     - READ, WRITE
+     - gate, 0 to 255
+     - ``gate_entry_t``, 89 bits
+   * - TBL_GATE_LIST
+     - 6
+     - READ, WRITE
+     - pool entry, 0 to 1023
+     - ``gate_list_entry_t``, 37 bits
+   * - TBL_METER
+     - 7
+     - READ, WRITE
+     - meter, 0 to 511
+     - ``meter_entry_t``, 92 bits
+   * - TBL_STREAM_CNT
+     - 10
+     - READ
+     - stream handle, 0 to 1023
+     - ``stream_cnt_t``, 192 bits
 
-The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_GCL,
-TBL_STREAM_CNT, TBL_RCVY_CNT) and any operation not listed for a table end with
-TST_BAD_OP.
+The other table identifiers (TBL_RCVY, TBL_GCL, TBL_RCVY_CNT) and any operation not
+listed for a table end with TST_BAD_OP.
 
 Hashing
 ~~~~~~~
@@ -1085,8 +1237,9 @@ Stream configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 TBL_STREAM is indexed by stream handle, 0 to 1023, and is all zero after reset. In this
-release ``max_sdu``, ``rewrite_en``, ``rw_da``, ``rw_vid``, ``rw_pcp`` and ``rtag_ports``
-act on frames. The other fields are stored and read back.
+release ``max_sdu``, ``gate_en``, ``gate``, ``meter_en``, ``meter``, ``rewrite_en``,
+``rw_da``, ``rw_vid``, ``rw_pcp`` and ``rtag_ports`` act on frames. The other fields are
+stored and read back.
 
 .. list-table:: ``stream_cfg_t`` (115 bits)
    :header-rows: 1
@@ -1157,11 +1310,171 @@ act on frames. The other fields are stored and read back.
      - 12
      - DATA0[11:0]
 
+Stream gate table
+~~~~~~~~~~~~~~~~~
+
+TBL_GATE is indexed by gate, 0 to 255, and TBL_GATE_LIST by pool entry, 0 to 1023. Both
+take READ and WRITE, are double banked and are all zero after reset. An interval of an
+entry whose gate runs is counted from the entry's start, in nanoseconds.
+
+.. list-table:: ``gate_entry_t`` (89 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``cycle_ext``
+     - 88:57
+     - 32
+     - DATA2[24:0], DATA1[31:25]
+   * - ``cycle_time``
+     - 56:25
+     - 32
+     - DATA1[24:0], DATA0[31:25]
+   * - ``count``
+     - 24:15
+     - 10
+     - DATA0[24:15]
+   * - ``start``
+     - 14:5
+     - 10
+     - DATA0[14:5]
+   * - ``state.open``
+     - 4
+     - 1
+     - DATA0[4]
+   * - ``state.ipv_valid``
+     - 3
+     - 1
+     - DATA0[3]
+   * - ``state.ipv``
+     - 2:0
+     - 3
+     - DATA0[2:0]
+
+``state`` is the gate's state when it has no running list. ``cycle_time`` and
+``cycle_ext`` are in nanoseconds.
+
+.. list-table:: ``gate_list_entry_t`` (37 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``interval``
+     - 36:5
+     - 32
+     - DATA1[4:0], DATA0[31:5]
+   * - ``state.open``
+     - 4
+     - 1
+     - DATA0[4]
+   * - ``state.ipv_valid``
+     - 3
+     - 1
+     - DATA0[3]
+   * - ``state.ipv``
+     - 2:0
+     - 3
+     - DATA0[2:0]
+
+Meter table
+~~~~~~~~~~~
+
+TBL_METER is indexed by meter, 0 to 511, takes READ and WRITE, is double banked and is
+all zero after reset. READ returns the meter's mark-all-red flag in data bit 92
+(DATA2[28]), just above ``meter_entry_t``, in either view.
+
+.. list-table:: ``meter_entry_t`` (92 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``mark_red_en``
+     - 91
+     - 1
+     - DATA2[27]
+   * - ``drop_yellow``
+     - 90
+     - 1
+     - DATA2[26]
+   * - ``color_aware``
+     - 89
+     - 1
+     - DATA2[25]
+   * - ``coupling``
+     - 88
+     - 1
+     - DATA2[24]
+   * - ``ebs``
+     - 87:68
+     - 20
+     - DATA2[23:4]
+   * - ``cbs``
+     - 67:48
+     - 20
+     - DATA2[3:0], DATA1[31:16]
+   * - ``eir``
+     - 47:24
+     - 24
+     - DATA1[15:0], DATA0[31:24]
+   * - ``cir``
+     - 23:0
+     - 24
+     - DATA0[23:0]
+
+Per-stream counters
+~~~~~~~~~~~~~~~~~~~
+
+TBL_STREAM_CNT is indexed by stream handle, 0 to 1023, and takes READ only. The view bit
+is ignored. READ returns six 32-bit counters of the stream filter, which wrap and are
+cleared by reset only. A frame counts in them when it has a stream and is not dropped by
+the ingress VLAN filter.
+
+.. list-table:: ``stream_cnt_t`` (192 bits)
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Position
+     - Counts frames of the stream
+   * - ``red``
+     - DATA5
+     - dropped by the meter (DROP_METER_RED)
+   * - ``not_passing_sdu``
+     - DATA4
+     - that failed the maximum SDU check (DROP_SDU)
+   * - ``passing_sdu``
+     - DATA3
+     - that passed the maximum SDU check
+   * - ``not_passing``
+     - DATA2
+     - that passed the SDU check and found the gate closed (DROP_GATE_CLOSED)
+   * - ``passing``
+     - DATA1
+     - that passed the SDU check and the gate
+   * - ``matching``
+     - DATA0
+     - all
+
+A READ returns for each counter a value it had between the command's start and its end.
+The six values of one READ come from one cycle, so ``matching`` equals
+``passing_sdu + not_passing_sdu`` and ``passing_sdu`` equals
+``passing + not_passing`` in every response (modulo 2\ :sup:`32`).
+
 Commit
 ------
 
 Software stages changes in the admin views: the tables TBL_SID (results and key validity),
-TBL_FDB (static entries), TBL_VLAN and TBL_STREAM, the port registers and MAX_FRAME_LEN.
+TBL_FDB (static entries), TBL_VLAN, TBL_STREAM, TBL_GATE, TBL_GATE_LIST and TBL_METER, the
+port registers and MAX_FRAME_LEN.
 It then writes COMMIT_TIME and COMMIT_CYCLE and sets ARM in COMMIT_CTRL.
 
 The engine decides an ARM with a lead of 4,000 ns, taking ``now`` as the block time of
@@ -1214,7 +1527,9 @@ step delays the flip.
 Counters
 --------
 
-Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e``.
+Each port has 20 counters that wrap. RX_BYTES and TX_BYTES are 64 bits wide, and the
+others 32 bits. The index ``i`` is ``port_cnt_e``, and indices 20 and 21 hold the high
+words of the byte counters.
 
 .. list-table:: Per-port counters
    :header-rows: 1
@@ -1255,10 +1570,10 @@ Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e`
      - frames longer than their stream's maximum SDU
    * - 10
      - DROP_GATE_CLOSED
-     - frames refused by a closed stream gate (not built, stays 0)
+     - frames refused by a closed stream gate
    * - 11
      - DROP_METER_RED
-     - frames marked red by a meter (not built, stays 0)
+     - frames dropped by their meter (red, or yellow with ``drop_yellow``)
    * - 12
      - DROP_SEQ_DISCARD
      - frames discarded by sequence recovery (not built, stays 0)
@@ -1283,8 +1598,18 @@ Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e`
    * - 19
      - LEARN_FAIL
      - learns from this ingress port that found no slot
+   * - 20
+     - RX_BYTES_HI
+     - bits 63:32 of RX_BYTES, as latched by the last read of index 1
+   * - 21
+     - TX_BYTES_HI
+     - bits 63:32 of TX_BYTES, as latched by the last read of index 18
 
-Indices 0 to 12 and 19 count on the ingress port, 13 to 18 on the egress port. Events in
+Indices 0 to 12 and 19 count on the ingress port, 13 to 18 on the egress port. A read of
+index 1 returns bits 31:0 of RX_BYTES and latches bits 63:32 of the same cycle's value,
+which index 20 returns until the next read of index 1 on that port. Index 18 and index 21
+work the same way for TX_BYTES. The latches are 0 after reset, and a read of a high word
+changes nothing. Events in
 the same cycle are all counted. RX_BYTES adds at most 4,095 per frame. A reset clears
 every counter, and counters read during the initialization sweep return their current
 counts. These invariants hold once the block is idle, before any
@@ -1343,16 +1668,26 @@ Concurrent requests
    * - APB write against a commit flip
      - Admin writes are refused while armed, so the flip loads only values written before
        the ARM.
+   * - Two frames of one meter in consecutive cycles
+     - They are metered one after the other in decision order, the second with the
+       buckets left by the first.
+   * - TBL_STREAM_CNT READ against frame events
+     - The six counters of the response come from one cycle, before or after each event.
+   * - Byte counter low-word read against a byte event
+     - The returned low word and the latched high word come from the same cycle.
+   * - Commit flip against a meter update
+     - A written meter's first frame metered after the flip starts from full buckets. A
+       frame metered in the flip cycle or earlier still updates the old buckets.
 
 Features not built yet
 ----------------------
 
-Gate control lists, credit-based shapers, the guard band, stream gates, meters, sequence
-generation, sequence recovery, splitting and hold are not built in this release. Their
-table identifiers answer every operation with TST_BAD_OP, their stream configuration bits
-(``gate_en``, ``meter_en``, ``seq_gen_en``, ``seq_rcvy_en``, ``split_en``,
-``oversize_block_en``) have no effect, their counters stay at zero, IRQ_STATUS bit 2 is
-never set and ``hold_o`` is low. Every class gate is open. PORT_SPEED only sets the order
+Gate control lists, credit-based shapers, the guard band, sequence generation, sequence
+recovery, splitting, hold and the per-class transmit counters are not built in this
+release. Their table identifiers answer every operation with TST_BAD_OP, their stream
+configuration bits (``seq_gen_en``, ``seq_rcvy_en``, ``split_en``) have no effect, their
+counters stay at zero, IRQ_STATUS bit 2 is never set and ``hold_o`` is low. The
+``oversize_block_en`` bit of the stream filter is stored and has no effect. Every class gate is open. PORT_SPEED only sets the order
 in which the lookup stage serves the ports (ports set to 10G first), because the guard
 band and the shapers that also use it are not built.
 
@@ -1391,7 +1726,8 @@ These rules bind those units when they are built.
 
 * A stream gate is evaluated at the frame's first-byte time, and its state and internal
   priority value travel with the frame.
-* A frame waits while its meter's update from an earlier frame is in flight.
+* Frames are metered one at a time in decision order, each with the buckets left by the
+  one before it on the same meter, so the decision pipeline never waits for a meter.
 * A stream changed by a commit keeps separate old and new recovery states until its
   old-version frames have drained. The state is selected by the frame's recorded version,
   and the new one starts from reset. Unchanged streams keep their state.

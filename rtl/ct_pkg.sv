@@ -72,7 +72,7 @@ package ct_pkg;
   localparam int unsigned TBL_WORDS = 16;
   localparam int unsigned TBL_DATA_W = TBL_WORDS * 32;
   localparam int unsigned TBL_INDEX_W = 16;
-  localparam int unsigned NUM_PORT_CNT = 20;
+  localparam int unsigned NUM_PORT_CNT = 22;
   localparam int unsigned CNT_W = 32;
 
   localparam logic [15:0] ETH_TPID_CTAG = 16'h8100;
@@ -152,7 +152,9 @@ package ct_pkg;
     CNT_TX_EXPRESS       = 5'd16,
     CNT_TX_PREEMPT       = 5'd17,
     CNT_TX_BYTES         = 5'd18,
-    CNT_LEARN_FAIL       = 5'd19
+    CNT_LEARN_FAIL       = 5'd19,
+    CNT_RX_BYTES_HI      = 5'd20,
+    CNT_TX_BYTES_HI      = 5'd21
   } port_cnt_e;
 
   // stream identification key types, in falling precedence; null and active destination
@@ -450,6 +452,40 @@ package ct_pkg;
     logic ipv_valid;
     pcp_t ipv;
   } gate_state_t;
+
+  // stream gate and its list entries, meter parameters and per-stream counters
+  typedef struct packed {
+    logic [31:0] cycle_ext;
+    logic [31:0] cycle_time;
+    logic [9:0]  count;
+    logic [9:0]  start;
+    gate_state_t state;
+  } gate_entry_t;
+
+  typedef struct packed {
+    logic [31:0] interval;
+    gate_state_t state;
+  } gate_list_entry_t;
+
+  typedef struct packed {
+    logic        mark_red_en;
+    logic        drop_yellow;
+    logic        color_aware;
+    logic        coupling;
+    logic [19:0] ebs;
+    logic [19:0] cbs;
+    logic [23:0] eir;
+    logic [23:0] cir;
+  } meter_entry_t;
+
+  typedef struct packed {
+    cnt_t red;
+    cnt_t not_passing_sdu;
+    cnt_t passing_sdu;
+    cnt_t not_passing;
+    cnt_t passing;
+    cnt_t matching;
+  } stream_cnt_t;
 
   // meter request from the decision pipeline, in decision order
   typedef struct packed {

@@ -178,7 +178,7 @@
 #define CT_PORT_LIMIT_CELLS_MASK       0x00001fffu
 #define CT_PORT_LIMIT_RESET            1536u
 
-/* per-port counters, 32 bits, wrapping */
+/* per-port counters, wrapping; the byte counters are 64 bits, high word latched by the low-word read */
 #define CT_CNT_BASE                    0x2000u
 #define CT_CNT_ADDR(port, counter)     (CT_CNT_BASE + 0x80u * (port) + 4u * (counter))
 #define CT_CNT_RX_FRAMES               0u
@@ -201,7 +201,9 @@
 #define CT_CNT_TX_PREEMPT              17u
 #define CT_CNT_TX_BYTES                18u
 #define CT_CNT_LEARN_FAIL              19u
-#define CT_CNT_NUM                     20u
+#define CT_CNT_RX_BYTES_HI             20u
+#define CT_CNT_TX_BYTES_HI             21u
+#define CT_CNT_NUM                     22u
 
 /*
  * table entries in TBL_DATA: bit n of an entry is bit (n % 32) of TBL_DATA(n / 32),
