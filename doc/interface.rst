@@ -435,8 +435,10 @@ hit, and one with an empty mask drops the frame as DROP_NO_DEST. A miss, includi
 group address (broadcast or multicast) without an entry, floods to the member set of the
 classified VID.
 
-The destination set is the forwarding result (or the flood set) AND the member set of the
-classified VID, without the ingress port. An empty set drops the frame as DROP_NO_DEST.
+The destination set is the forwarding result (or the flood set), together with the
+stream's ``split_ports`` when its ``split_en`` is set (see `Splitting`_), AND the member
+set of the classified VID, without the ingress port. An empty set drops the frame as
+DROP_NO_DEST.
 
 If the ingress port has VLAN filtering enabled (PORT_VLAN bit 16) and is not in the
 member set of the classified VID, the frame is dropped as DROP_VLAN_FILTER.
@@ -478,18 +480,173 @@ reason:
    * - DROP_VLAN_FILTER
      - ingress VLAN filter
    * - DROP_SDU
-     - the stream's ``max_sdu`` is not zero and the frame length is greater
+     - the stream's ``max_sdu`` is not zero and the frame length is greater, or the
+       stream is blocked for oversize
    * - DROP_GATE_CLOSED
      - stream gate closed (not built yet, never counted)
    * - DROP_METER_RED
      - meter result red (not built yet, never counted)
    * - DROP_SEQ_DISCARD
-     - sequence recovery discard (not built yet, never counted)
+     - discarded by sequence recovery (see `Sequence recovery`_)
    * - DROP_NO_DEST
      - empty destination set
 
+The stream checks (DROP_SDU to DROP_SEQ_DISCARD) apply only to frames that have a
+stream. Sequence generation and recovery act after the meter and before the destination
+check, so a frame dropped as DROP_NO_DEST still takes a generated number or updates its
+recovery state. A frame dropped before recovery does not touch the recovery state or its
+counters. A meter result of yellow lets the frame pass with DEI set in every copy that
+carries a VLAN tag.
+
 A frame that passes goes to the queue manager with its destination set. Copies refused
 there are counted per egress port (see `Queuing and admission`_).
+
+Oversize blocking
+~~~~~~~~~~~~~~~~~
+
+Each stream has a blocked flag, clear after reset. A frame of a stream whose
+``oversize_block_en`` is set (in the frame's version) and whose length exceeds a non-zero
+``max_sdu`` sets the flag. While the flag is set, every frame of the stream is dropped as
+DROP_SDU, whatever its length and version. The flag is cleared only at a commit flip that
+changes the stream (see `Recovery and commits`_). A frame sets the flag only if its
+version is still the operational one when it is decided, so an oversize frame of the old
+version decided after a flip is dropped but never sets the flag. A frame decided in the
+flip cycle itself is ordered before the flip.
+
+Sequence generation
+~~~~~~~~~~~~~~~~~~~
+
+Each stream handle has a 16-bit generation counter, which is 0 after reset and is kept
+across commits. A frame of a stream with ``seq_gen_en`` set that is not dropped by the
+VLAN filter, the stream filter, the gate or the meter takes the counter's value as its
+sequence number, and the counter then increments modulo 65,536. Frames take numbers in the
+order in which they leave the decision pipeline. The generated number replaces a received
+one. Such a frame does not go through sequence recovery, even if ``seq_rcvy_en`` is also
+set. The next number is readable as ``gen_seq`` of TBL_RCVY_CNT.
+
+Splitting
+~~~~~~~~~
+
+When a frame's stream has ``split_en`` set, ``split_ports`` is added to its forwarding
+result before the VLAN member set and the ingress port are removed (see `Forwarding`_).
+Every copy of the frame carries the same sequence number, and each copy is edited for its
+own egress port (``rtag_ports`` and the VLAN untagged set).
+
+Sequence recovery
+~~~~~~~~~~~~~~~~~
+
+A frame of a stream with ``seq_rcvy_en`` set and ``seq_gen_en`` clear goes through the
+sequence recovery function of its stream (IEEE 802.1CB, clause 7.4.3). The parameters come
+from the stream's TBL_RCVY entry in the frame's version. Frames of one stream are
+recovered one after the other in the order in which they leave the decision pipeline,
+whatever their ingress ports. A discarded frame is dropped as DROP_SEQ_DISCARD. The
+recovery counters are described with TBL_RCVY_CNT (see `Recovery counter table`_).
+
+A recovery state holds TakeAny, the last accepted number RecovSeqNum, a history of 32
+bits (bit ``i`` set when RecovSeqNum minus ``i`` has been accepted), the reset timer, the
+two latent error timers and the latent error difference. A reset state has TakeAny set
+and every other field zero. Let ``H`` be ``hist_len``, where 0 acts as 1 and values above
+32 act as 32, and let ``P`` be ``latent_paths``, where 0 acts as 1.
+
+A frame without an R-TAG counts TAGLESS. It passes if ``take_no_seq`` is set and is
+discarded otherwise, and it changes nothing else in the state.
+
+For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
+``(n - RecovSeqNum) mod 65,536`` read as a signed 16-bit number (-32,768 to 32,767).
+
+.. list-table:: Vector algorithm (``match_alg`` = 0)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Outcome
+   * - TakeAny set
+     - passes. TakeAny is cleared, RecovSeqNum becomes ``n`` and the history becomes 1.
+   * - ``d >= H`` or ``d <= -H``
+     - discarded and counted ROGUE
+   * - ``-H < d <= 0``, history bit ``-d`` set
+     - discarded (a duplicate)
+   * - ``-H < d < 0``, history bit ``-d`` clear
+     - passes and counts OUT_OF_ORDER. History bit ``-d`` is set.
+   * - ``0 < d < H``
+     - passes. History bits ``H - d`` to ``H - 1`` that are clear are counted in LOST.
+       The history is shifted left by ``d``, bit 0 is set and bits ``H`` and above are
+       cleared. RecovSeqNum becomes ``n``.
+
+.. list-table:: Match algorithm (``match_alg`` = 1)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Outcome
+   * - TakeAny set
+     - passes. TakeAny is cleared and RecovSeqNum becomes ``n``.
+   * - ``d = 0``
+     - discarded
+   * - ``d != 0``
+     - passes, and counts OUT_OF_ORDER if ``d != 1``. RecovSeqNum becomes ``n``.
+
+For frames with an R-TAG, in both algorithms, every passed frame counts PASSED, loads the
+reset timer with ``reset_ticks`` and adds ``P - 1`` to the latent error difference. Every
+discarded frame counts DISCARDED and subtracts 1 from the difference. The difference is a
+signed 16-bit number that saturates at -32,768 and +32,767. Tagless frames count PASSED
+or DISCARDED but leave the difference alone.
+
+With the vector algorithm, a copy that arrives after more than ``65,536 - H`` newer frames
+of its stream reads as a new frame and passes a second time. The largest difference of
+path delays must therefore stay below that many frames.
+
+Recovery timers
+~~~~~~~~~~~~~~~
+
+The reset timeout and the latent error test are driven by a timer sweep. A tick occurs in
+every cycle in which bit 16 of the block time differs from its value in the previous
+cycle, so the tick period ``T`` is 65,536 ns. At each tick the sweep starts a round that
+visits streams 0 to 1023 in increasing order, one visit per stream. A round ends within
+16 us of its tick. A tick that comes while a round is running starts another round as soon
+as it ends, and further ticks in that time are lost. A time step can therefore add or
+remove one round.
+
+A visit acts on the stream's state of the operational version, using the TBL_RCVY entry
+in the operational view. Visits and frames of one stream are applied in pipeline order,
+and which of two nearly simultaneous ones comes first is not specified. A visit does the
+following, in order:
+
+1. Reset timeout. If ``reset_ticks`` is not zero and TakeAny is clear, the state is reset
+   when the reset timer is 1 or less, and RESETS counts. Otherwise the timer is
+   decremented. The state of a stream that was last passed a frame at time ``t`` is
+   therefore reset at the ``reset_ticks``-th visit after ``t``, which is after
+   ``t + (reset_ticks - 1) * T - 16 us`` and no later than ``t + reset_ticks * T + 16 us``,
+   unless a frame passes before. ``reset_ticks`` of 0 disables the timeout. The reset
+   keeps the latent error difference and timers.
+2. Latent error test, if ``latent_en`` is set. When the test timer is 1 or less, the
+   test runs and the timer is loaded with ``latent_period``. Otherwise it is decremented.
+   The test reports a latent error when the magnitude of the difference exceeds
+   ``latent_diff``. A latent error sets IRQ_STATUS bit 2.
+3. Latent error reset, if ``latent_en`` is set. When the latent reset timer is 1 or
+   less, the difference is set to 0, LATENT_RESETS counts and the timer is loaded with
+   ``latent_reset_period``. Otherwise it is decremented.
+
+A reset state has both latent timers at zero, so its first visit tests (and finds a
+difference of zero) and resets the difference. Tests then run every ``latent_period``
+ticks and resets every ``latent_reset_period`` ticks (0 acts as 1 for both).
+
+Recovery and commits
+~~~~~~~~~~~~~~~~~~~~
+
+A stream is changed by a commit when its TBL_STREAM or TBL_RCVY entry was written by a
+WRITE that ended with TST_OK since the previous flip (or since reset), whatever the value
+written. Every stream has two recovery states. For an unchanged stream, frames of both
+versions use the same state, which the flip keeps. For a changed stream, frames of the
+old version keep using the old state until they have drained, and frames of the new
+version use a new state that starts from reset. The state is selected by the version the
+frame recorded at its first byte. From the flip on, the sweep visits only the new state.
+The two copies of one frame whose first bytes straddle the flip can therefore both pass,
+once under each state. The flip also clears the oversize blocked flag of every changed
+stream. Generation counters and recovery counters are not changed by a commit.
+
+A reset of the block resets every recovery state, clears every recovery and generation
+counter and clears every blocked flag.
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
@@ -582,8 +739,9 @@ first beat was accepted.
    * - Inner tag, payload
      - unchanged
 
-The frame's sequence number is the one it was received with, or 0 when it arrived without
-an R-TAG, because sequence generation is not built yet.
+The frame's sequence number is the generated number when its stream has ``seq_gen_en``
+set (see `Sequence generation`_). Otherwise it is the number it was received with, or 0
+when it arrived without an R-TAG.
 
 The length of a copy on the wire is given by ``ct_pkg::copy_len``: the received length,
 minus 4 if a tag is removed, plus 4 if one is inserted, minus 6 if an R-TAG is removed,
@@ -883,10 +1041,19 @@ READ and LOOKUP.
      - READ, WRITE
      - stream handle, 0 to 1023
      - ``stream_cfg_t``, 115 bits
+   * - TBL_RCVY
+     - 8
+     - READ, WRITE
+     - stream handle, 0 to 1023
+     - ``rcvy_cfg_t``, 77 bits
+   * - TBL_RCVY_CNT
+     - 11
+     - READ
+     - stream handle, 0 to 1023
+     - ``rcvy_cnt_t``, 272 bits
 
-The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_GCL,
-TBL_STREAM_CNT, TBL_RCVY_CNT) and any operation not listed for a table end with
-TST_BAD_OP.
+The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_GCL,
+TBL_STREAM_CNT) and any operation not listed for a table end with TST_BAD_OP.
 
 Hashing
 ~~~~~~~
@@ -1085,8 +1252,8 @@ Stream configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 TBL_STREAM is indexed by stream handle, 0 to 1023, and is all zero after reset. In this
-release ``max_sdu``, ``rewrite_en``, ``rw_da``, ``rw_vid``, ``rw_pcp`` and ``rtag_ports``
-act on frames. The other fields are stored and read back.
+release ``gate_en``, ``gate``, ``meter_en`` and ``meter`` are stored and read back without
+effect. Every other field acts on frames.
 
 .. list-table:: ``stream_cfg_t`` (115 bits)
    :header-rows: 1
@@ -1157,11 +1324,123 @@ act on frames. The other fields are stored and read back.
      - 12
      - DATA0[11:0]
 
+Recovery parameter table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+TBL_RCVY is indexed by stream handle, 0 to 1023, and is all zero after reset. It holds the
+parameters of the stream's sequence recovery (see `Sequence recovery`_ and
+`Recovery timers`_). It is banked like TBL_STREAM, and a WRITE marks the stream as changed
+at the next flip.
+
+.. list-table:: ``rcvy_cfg_t`` (77 bits)
+   :header-rows: 1
+   :widths: 22 12 8 20 38
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+     - Meaning
+   * - ``latent_paths``
+     - 76:73
+     - 4
+     - DATA2[12:9]
+     - number of member streams (paths), 0 acts as 1
+   * - ``latent_en``
+     - 72
+     - 1
+     - DATA2[8]
+     - latent error detection enable
+   * - ``take_no_seq``
+     - 71
+     - 1
+     - DATA2[7]
+     - frames without an R-TAG pass
+   * - ``hist_len``
+     - 70:65
+     - 6
+     - DATA2[6:1]
+     - vector history length, 1 to 32
+   * - ``match_alg``
+     - 64
+     - 1
+     - DATA2[0]
+     - 0 vector algorithm, 1 match algorithm
+   * - ``latent_reset_period``
+     - 63:48
+     - 16
+     - DATA1[31:16]
+     - ticks between latent error resets
+   * - ``latent_period``
+     - 47:32
+     - 16
+     - DATA1[15:0]
+     - ticks between latent error tests
+   * - ``latent_diff``
+     - 31:16
+     - 16
+     - DATA0[31:16]
+     - largest difference that is not a latent error
+   * - ``reset_ticks``
+     - 15:0
+     - 16
+     - DATA0[15:0]
+     - reset timeout in ticks of 65,536 ns, 0 disables it
+
+Recovery counter table
+~~~~~~~~~~~~~~~~~~~~~~
+
+TBL_RCVY_CNT is indexed by stream handle, 0 to 1023, and answers READ only, with the view
+bit ignored. It returns the stream's recovery counters and its next generated sequence
+number. The counters are 32 bits wide, wrap, and are cleared only by a reset. Counter
+``k`` is in TBL_DATA\ *k*, and ``gen_seq`` is in DATA8[15:0].
+
+.. list-table:: ``rcvy_cnt_t`` (272 bits)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Word
+     - Field
+     - Counts, per stream
+   * - 0
+     - ``passed``
+     - frames passed by recovery, tagless frames included
+   * - 1
+     - ``discarded``
+     - frames discarded by recovery (DROP_SEQ_DISCARD), rogue and tagless ones included
+   * - 2
+     - ``out_of_order``
+     - passed frames that were out of order
+   * - 3
+     - ``rogue``
+     - frames discarded by the vector algorithm as outside the history
+   * - 4
+     - ``lost``
+     - numbers that left the vector history without being received
+   * - 5
+     - ``tagless``
+     - frames without an R-TAG
+   * - 6
+     - ``resets``
+     - resets by the reset timeout (not by commits or the block reset)
+   * - 7
+     - ``latent_resets``
+     - latent error resets
+   * - 8
+     - ``gen_seq``
+     - the next generated sequence number (16 bits)
+
+A frame that passes recovery and is then dropped as DROP_NO_DEST is counted in
+``passed``. These invariants hold per stream once the block is idle, before any counter
+wraps: ``passed`` plus ``discarded`` equals the frames that reached recovery, and the sum
+of ``discarded`` over all streams equals the sum of DROP_SEQ_DISCARD over all ports.
+
 Commit
 ------
 
 Software stages changes in the admin views: the tables TBL_SID (results and key validity),
-TBL_FDB (static entries), TBL_VLAN and TBL_STREAM, the port registers and MAX_FRAME_LEN.
+TBL_FDB (static entries), TBL_VLAN, TBL_STREAM and TBL_RCVY, the port registers and
+MAX_FRAME_LEN.
 It then writes COMMIT_TIME and COMMIT_CYCLE and sets ARM in COMMIT_CTRL.
 
 The engine decides an ARM with a lead of 4,000 ns, taking ``now`` as the block time of
@@ -1261,7 +1540,7 @@ Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e`
      - frames marked red by a meter (not built, stays 0)
    * - 12
      - DROP_SEQ_DISCARD
-     - frames discarded by sequence recovery (not built, stays 0)
+     - frames discarded by sequence recovery
    * - 13
      - TX_ENQUEUED
      - copies admitted to a queue of this egress port
@@ -1343,16 +1622,25 @@ Concurrent requests
    * - APB write against a commit flip
      - Admin writes are refused while armed, so the flip loads only values written before
        the ARM.
+   * - Two frames of one stream from two ports
+     - They are recovered in the order the decision pipeline takes them, which is free
+       between ports. Two copies of one sequence number never both pass under one state.
+   * - Recovery timer visit against a frame of the same stream
+     - Applied in pipeline order, either first. The reset timeout bounds in
+       `Recovery timers`_ include this.
+   * - TBL_RCVY_CNT read against recovery of a frame
+     - The read returns the counters before or after the frame.
+   * - Commit flip against frames of a changed stream in flight
+     - Each frame is recovered against the state of its own version (see
+       `Recovery and commits`_).
 
 Features not built yet
 ----------------------
 
-Gate control lists, credit-based shapers, the guard band, stream gates, meters, sequence
-generation, sequence recovery, splitting and hold are not built in this release. Their
-table identifiers answer every operation with TST_BAD_OP, their stream configuration bits
-(``gate_en``, ``meter_en``, ``seq_gen_en``, ``seq_rcvy_en``, ``split_en``,
-``oversize_block_en``) have no effect, their counters stay at zero, IRQ_STATUS bit 2 is
-never set and ``hold_o`` is low. Every class gate is open. PORT_SPEED only sets the order
+Gate control lists, credit-based shapers, the guard band, stream gates, meters and hold
+are not built in this release. Their table identifiers answer every operation with
+TST_BAD_OP, their stream configuration bits (``gate_en``, ``meter_en``) have no effect,
+their counters stay at zero and ``hold_o`` is low. Every class gate is open. PORT_SPEED only sets the order
 in which the lookup stage serves the ports (ports set to 10G first), because the guard
 band and the shapers that also use it are not built.
 
@@ -1384,16 +1672,11 @@ These rules bind the gate control list engine when it is built.
   the old cycle is cut at the effective time.
 * At the effective time ``hold_o`` takes the value of the new list's first entry.
 
-Rules for the stream gates, meters and recovery
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rules for the stream gates and meters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These rules bind those units when they are built.
 
 * A stream gate is evaluated at the frame's first-byte time, and its state and internal
   priority value travel with the frame.
 * A frame waits while its meter's update from an earlier frame is in flight.
-* A stream changed by a commit keeps separate old and new recovery states until its
-  old-version frames have drained. The state is selected by the frame's recorded version,
-  and the new one starts from reset. Unchanged streams keep their state.
-  The two copies of one frame whose first bytes straddle the flip can therefore both pass,
-  once under each state.

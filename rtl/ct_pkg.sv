@@ -58,6 +58,8 @@ package ct_pkg;
   localparam int unsigned GCL_AW = 8;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned METER_LAT = 3;
+  localparam int unsigned RCVY_HIST = 32;
+  localparam int unsigned RCVY_TICK_BIT = 16;
 
   // time
   localparam int unsigned PTP_W = 80;
@@ -282,6 +284,43 @@ package ct_pkg;
     logic       oversize_block_en;
     len_t       max_sdu;
   } stream_cfg_t;
+
+  // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
+  typedef struct packed {
+    logic [3:0]  latent_paths;
+    logic        latent_en;
+    logic        take_no_seq;
+    logic [5:0]  hist_len;
+    logic        match_alg;
+    logic [15:0] latent_reset_period;
+    logic [15:0] latent_period;
+    logic [15:0] latent_diff;
+    logic [15:0] reset_ticks;
+  } rcvy_cfg_t;
+
+  // recovery counters and the generation counter of one stream (TBL_RCVY_CNT)
+  typedef struct packed {
+    seq_t gen_seq;
+    cnt_t latent_resets;
+    cnt_t resets;
+    cnt_t tagless;
+    cnt_t lost;
+    cnt_t rogue;
+    cnt_t out_of_order;
+    cnt_t discarded;
+    cnt_t passed;
+  } rcvy_cnt_t;
+
+  // one sequence recovery state; a stream has two, selected by the frame's version
+  typedef struct packed {
+    logic                 take_any;
+    seq_t                 rseq;
+    logic [RCVY_HIST-1:0] hist;
+    logic [15:0]          reset_left;
+    logic [15:0]          test_left;
+    logic [15:0]          lat_reset_left;
+    logic signed [15:0]   lat_diff;
+  } rcvy_state_t;
 
   // operational configuration
   typedef struct packed {
