@@ -12,14 +12,15 @@ ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.
   $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v)
 
 MODEL_BUILD ?= $(BUILD)/model
+LOAD_THREADS ?= 1
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg
 
-.PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load clean
+.PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-tb
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module ct_switch lint/verilator.vlt -f $(RTL_F)
@@ -29,6 +30,10 @@ lint-verilator:
 lint-slang:
 	slang --top ct_switch -f $(RTL_F)
 	slang --top ct_switch -DCT_ASAP7 -f $(RTL_F) rtl/ct_ram_sp_asap7.sv lint/fakeram_stubs.sv
+
+# the top-level testbench, with its own waivers in dv/tb/ct_tb.vlt
+lint-tb:
+	bash dv/tb/run.sh $(BUILD)/top --lint
 
 lint-format:
 	verible-verilog-format --verify --inplace $(RTL_SRC) rtl/ct_ram_sp_asap7.sv rtl/ct_assert.svh
@@ -48,8 +53,9 @@ test-unit:
 test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
+# both full loads at once, from a build of their own that is optimized for speed
 target-load:
-	bash dv/tb/run.sh $(BUILD)/top dv/tests/targets.list
+	TB_CFLAGS=-O2 TB_THREADS=$(LOAD_THREADS) bash dv/tb/run.sh $(BUILD)/load dv/tests/targets.list 2
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:

@@ -60,6 +60,7 @@ class ct_copy;
   tc_t         tc;
   logic        preempt;
   byte_q_t     bytes;
+  longint      digest;
   bit          may_drop;
   bit          optional;
   longint      first_ns;

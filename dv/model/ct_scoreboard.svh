@@ -26,6 +26,14 @@ class ct_scoreboard;
     errors.delete();
   endfunction
 
+  // FNV-1a, so that a frame is matched without comparing its bytes against every candidate
+  static function longint digest(const ref byte_q_t f);
+    longint hash;
+    hash = 64'hcbf29ce484222325;
+    foreach (f[i]) hash = (hash ^ longint'(f[i])) * 64'h100000001b3;
+    return hash;
+  endfunction
+
   static function int flow_key(int in_port, int out_port, tc_t tc);
     return (in_port * NUM_PORTS + out_port) * NUM_TC + int'(tc);
   endfunction
@@ -60,8 +68,9 @@ class ct_scoreboard;
     foreach (p.copies[i]) begin
       ct_copy c;
       int key;
-      c   = p.copies[i];
-      key = flow_key(c.in_port, c.out_port, c.tc);
+      c        = p.copies[i];
+      key      = flow_key(c.in_port, c.out_port, c.tc);
+      c.digest = digest(c.bytes);
       flows[key].push_back(c);
       if (c.may_drop || c.optional) model.count(c.out_port, CNT_TX_ENQUEUED, 0, 1);
       else model.count(c.out_port, CNT_TX_ENQUEUED, 1, 1);
@@ -104,11 +113,13 @@ class ct_scoreboard;
     ct_copy c;
     bit ok;
     int index;
+    longint frame_digest;
     best_key   = -1;
     best_depth = 0;
     best_id    = 0;
     index      = tx_index[port]++;
     if (csv_fd != 0 && tx_pcap[port] != null) tx_pcap[port].write(f, longint'(now_ns));
+    frame_digest = digest(f);
 
     // earliest matching copy among the heads of this port's flows
     foreach (flows[key]) begin
@@ -116,7 +127,7 @@ class ct_scoreboard;
       for (int i = 0; i < flows[key].size(); i++) begin
         ct_copy h;
         h = flows[key][i];
-        if (ct_frame::equal(h.bytes, f)) begin
+        if (h.digest == frame_digest && h.bytes.size() == f.size()) begin
           if (best_key < 0 || i < best_depth || (i == best_depth && h.frame_id < best_id)) begin
             best_key   = key;
             best_depth = i;

@@ -39,14 +39,21 @@ module ct_tb_cell_monitor
 
   initial clear();
 
-  function automatic void free_chain(string source, free_req_t request);
+  // port is -1 for the queue manager
+  function automatic string free_source(int port);
+    return (port < 0) ? "queue manager" : $sformatf("ingress port %0d", port);
+  endfunction
+
+  function automatic void free_chain(int port, free_req_t request);
     cell_t current;
     current = request.head;
     for (int i = 0; i < int'(request.cells); i++) begin
       case (state[current])
-        CELL_FREE: tb_error($sformatf("cells: %s frees cell %0d twice", source, current));
+        CELL_FREE:
+        tb_error($sformatf("cells: %s frees cell %0d twice", free_source(port), current));
         CELL_ALLOCATED:
-        tb_error($sformatf("cells: %s frees cell %0d that was never written", source, current));
+        tb_error($sformatf(
+                 "cells: %s frees cell %0d that was never written", free_source(port), current));
         default: ;
       endcase
       state[current] = CELL_FREE;
@@ -55,7 +62,9 @@ module ct_tb_cell_monitor
         if (current != request.tail) begin
           tb_error($sformatf(
                    "cells: %s chain from %0d ends at %0d, tail is %0d",
-                   source,
+                   free_source(
+                       port
+                   ),
                    request.head,
                    current,
                    request.tail
@@ -102,10 +111,10 @@ module ct_tb_cell_monitor
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (rx_free_valid_i[port] && rx_free_ready_i[port]) begin
-          free_chain($sformatf("ingress port %0d", port), rx_free_i[port]);
+          free_chain(port, rx_free_i[port]);
         end
       end
-      if (q_free_valid_i && q_free_ready_i) free_chain("queue manager", q_free_i);
+      if (q_free_valid_i && q_free_ready_i) free_chain(-1, q_free_i);
     end
   end
 

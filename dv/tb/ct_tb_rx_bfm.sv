@@ -91,7 +91,8 @@ module ct_tb_rx_bfm
     end
 
     tvalid_o <= 1'b0;
-    if (frame != null && (credit >= 0 || rx_full_rate[PORT]) && ($urandom_range(
+    if (frame != null && (credit >= 0 || rx_full_rate[PORT]) &&
+        (rx_gap_percent[PORT] == 0 || $urandom_range(
             99
         ) >= rx_gap_percent[PORT])) begin
       data  = '0;

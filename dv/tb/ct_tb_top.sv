@@ -52,7 +52,6 @@ module ct_tb_top;
   string test_name;
   int unsigned seed;
   longint unsigned max_cycles;
-  longint unsigned ready_cycle;
 
   // clock and cycle count
   // A falling edge ahead of the first clock edge resets every flop at once, also when the
@@ -180,7 +179,14 @@ module ct_tb_top;
 
   `include "ct_tb_model_hooks.svh"
   `include "ct_tb_env.svh"
-  `include "ct_tb_tests.svh"
+
+  // Every test is a method of one class, so each compiles to a function of its own and the
+  // build can spread over many files. Module tasks would be inlined into a single process.
+  class ct_tb_tests extends ct_tb_env;
+    `include "ct_tb_tests.svh"
+  endclass
+
+  ct_tb_tests suite;
 
   // watchdog
   always @(posedge clk) begin
@@ -198,7 +204,8 @@ module ct_tb_top;
     default_options();
     if (!$value$plusargs("tx_trace=%d", tx_trace_port)) tx_trace_port = -1;
     $display("test %s seed %0d", test_name, seed);
-    run_test(test_name);
+    suite = new();
+    suite.run_test(test_name);
     finish_test();
   end
 

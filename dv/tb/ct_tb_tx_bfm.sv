@@ -165,8 +165,9 @@ module ct_tb_tx_bfm
       // pacing
       credit += int'(port_rate(port_speed[PORT]));
       if (credit > int'(BEAT_BYTES * CREDIT_ONE)) credit = BEAT_BYTES * CREDIT_ONE;
-      can_take = (tx_full_rate[PORT] || credit >= 0) &&
-          ($urandom_range(99) >= tx_backpressure_percent[PORT]);
+      can_take = (tx_full_rate[PORT] || credit >= 0) && (tx_backpressure_percent[PORT] == 0 ||
+                                                          $urandom_range(99) >=
+          tx_backpressure_percent[PORT]);
 
       if (stall_cycles > 0) begin
         stall_cycles--;

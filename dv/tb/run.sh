@@ -1,28 +1,46 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # usage: run.sh BUILD_DIR --compile [RTL file list]
+#        run.sh BUILD_DIR --lint
 #        run.sh BUILD_DIR TEST [SEED] [plusargs...]
 #        run.sh BUILD_DIR --list LIST_FILE [JOBS]
-set -e
+#        run.sh BUILD_DIR LIST_FILE [JOBS]
+set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-build=$1
+build=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
-mkdir -p "$build"
+
+sources() {
+  echo +incdir+"$root/rtl" +incdir+"$here" +incdir+"$root/dv/tests" +incdir+"$root/dv/model"
+  echo --top-module ct_tb_top "$root/lint/verilator.vlt" "$here/ct_tb.vlt"
+  echo -f "$1" "$root/dv/model/ct_model_pkg.sv" "$here/ct_tb_pkg.sv"
+  sed "s|^|$here/|" "$here/ct_tb.f"
+}
+
+if [ "$1" = "--lint" ]; then
+  cd "$root"
+  exec verilator --lint-only -Wall --timing --assert --timescale 1ps/1ps $(sources rtl/ct_switch.f)
+fi
 
 if [ "$1" = "--compile" ]; then
   filelist=${2:-rtl/ct_switch.f}
+  threads=${TB_THREADS:-1}
   cd "$root"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  # Small output files keep every compiler job short, so the build spreads over all cores
+  # instead of waiting on the largest file. Grouping is off because with -j verilator would
+  # otherwise join the files again into one per job.
+  if ! verilator --binary --timing --assert -Wall -Wno-fatal \
     -O2 --x-assign unique --x-initial unique --timescale 1ps/1ps \
-    -j 0 --Mdir "$build/obj" -o ct_tb \
-    +incdir+"$root/rtl" +incdir+"$here" +incdir+"$root/dv/tests" +incdir+"$root/dv/model" \
-    --top-module ct_tb_top \
-    -f "$filelist" \
-    "$root/dv/model/ct_model_pkg.sv" \
-    "$here/ct_tb_pkg.sv" \
-    $(cat "$here/ct_tb.f" | sed "s|^|$here/|") \
-    "$here/ct_tb_wall.c" \
-    -CFLAGS -O1
+    --output-split 10000 --output-split-cfuncs 10000 --output-groups 0 --threads "$threads" \
+    -j "${BUILD_JOBS:-$(nproc)}" --Mdir "$build/obj" -o ct_tb \
+    $(sources "$filelist") "$here/ct_tb_wall.c" \
+    -CFLAGS "${TB_CFLAGS:--O1}" >"$build/compile.log" 2>&1; then
+    grep -E "^%(Error|Warning)" "$build/compile.log" | head -n 40
+    tail -n 20 "$build/compile.log"
+    echo "BUILD FAILED top-level testbench"
+    exit 2
+  fi
+  grep -E "^%Warning" "$build/compile.log" | head -n 40
   exit 0
 fi
 
@@ -39,7 +57,7 @@ fi
 
 # the form used by the top Makefile: compile, then run a list
 if [ -f "$1" ]; then
-  "$here/run.sh" "$build" --compile
+  "$here/run.sh" "$build" --compile || exit 2
   exec "$here/run.sh" "$build" --list "$1" "${2:-4}"
 fi
 
@@ -48,10 +66,17 @@ seed=${2:-1}
 shift
 [ $# -gt 0 ] && shift
 log="$build/$test.$seed.log"
-set +e
+start=$(date +%s)
 "$build/obj/ct_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" "$@" > "$log" 2>&1
 status=$?
-set -e
+echo "wall time: $(($(date +%s) - start)) s" >> "$log"
+
+# a test missing from the build gives no result, also for a planted fault
+if grep -q "^ERROR .*: unknown test $test\$" "$log"; then
+  echo "BUILD FAILED test $test is not registered in the testbench"
+  echo "FAIL $test: not registered"
+  exit 2
+fi
 grep -E "^(PASS|FAIL) " "$log" || echo "FAIL $test: no result line (exit $status)"
 if [ $status -ne 0 ] || ! grep -q "^PASS $test\$" "$log"; then
   exit 1

@@ -2,7 +2,6 @@
 task automatic test_apb_errors();
   logic [APB_DW-1:0] value;
   bit error;
-  tbl_status_e status;
   logic [TBL_INDEX_W-1:0] slot;
   tbl_data_t response;
   logic [TIME_W-1:0] when;

@@ -40,7 +40,7 @@ task automatic test_buffer_exhaustion();
 
   for (int port = 0; port < NUM_PORTS; port++) tx_backpressure_percent[port] = 0;
   drain_and_check();
-  no_buffer = counters[0][CNT_DROP_NO_BUFFER] + counters[1][CNT_DROP_NO_BUFFER];
+  no_buffer = 64'(counters[0][CNT_DROP_NO_BUFFER]) + 64'(counters[1][CNT_DROP_NO_BUFFER]);
   if (no_buffer == 0) tb_error("no frame was dropped for lack of buffer");
   $display("frames dropped for lack of buffer: %0d", no_buffer);
 endtask

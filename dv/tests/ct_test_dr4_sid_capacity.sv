@@ -19,7 +19,7 @@ task automatic test_dr4_sid_capacity();
     if (status != TST_OK) begin
       failures++;
       tb_error($sformatf("sid insert %0d of %0d: %s", i, KEYS, status.name()));
-    end else if (slot >= SID_ENTRIES) begin
+    end else if (32'(slot) >= SID_ENTRIES) begin
       stash_slots++;
     end
   end

@@ -22,7 +22,7 @@ task automatic test_dr6_latency_aligned();
   latency_port  = TARGET;
   worst_latency = 0;
   for (int round = 0; round < ROUNDS; round++) begin
-    while (cycle % ROUND_CYCLES != 0) @(posedge clk);
+    while (cycle % 64'(ROUND_CYCLES) != 0) @(posedge clk);
     // IPv4 and UDP fill the frame, so the IP key is complete only in the last beat
     void'(send(
         SOURCE,
@@ -65,7 +65,7 @@ task automatic test_dr6_latency_aligned();
   end
   drain_and_check();
   $display("worst latency on port %0d: %0d cycles (limit %0d)", TARGET, worst_latency, LIMIT);
-  if (worst_latency > LIMIT) begin
+  if (worst_latency > 64'(LIMIT)) begin
     tb_error($sformatf("latency %0d cycles exceeds %0d", worst_latency, LIMIT));
   end
   if (worst_latency == 0) tb_error("no latency was measured");

@@ -25,7 +25,7 @@ task automatic test_multicast_one_full();
   // the stalled port must not hold back the others
   for (int port = 0; port < NUM_PORTS; port++) begin
     if (port == SOURCE_PORT || port == FULL_PORT) continue;
-    if (tx_count[port][0] - sent_before[port] != FRAMES) begin
+    if (tx_count[port][0] - sent_before[port] != 64'(FRAMES)) begin
       tb_error($sformatf(
                "port %0d sent %0d of %0d copies while port %0d was full",
                port,
@@ -66,5 +66,5 @@ task automatic wait_others(input longint unsigned sent_before[NUM_PORTS], input 
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (!skip[port] && tx_count[port][0] - sent_before[port] < longint'(frames)) done = 1'b0;
     end
-  end while (!done && cycle - start < TIMEOUT);
+  end while (!done && cycle - start < 64'(TIMEOUT));
 endtask

@@ -40,9 +40,9 @@ task automatic test_random_backpressure();
             hosts[source][$urandom_range(
                 HOSTS_PER_PORT-1
             )],
-            $urandom_range(
+            1'($urandom_range(
                 1
-            ),
+            )),
             1,
             pcp_t'($urandom_range(
                 7

@@ -37,7 +37,7 @@ task automatic target_load(input int unsigned frame_bytes);
   for (int port = 0; port < NUM_PORTS; port++) begin
     check_equal($sformatf("port %0d frames out", port),
                 CNT_W'(tx_count[port][0] - sent_before[port]), CNT_W'(frames));
-    for (int i = CNT_DROP_MAC_ERROR; i <= CNT_DROP_SEQ_DISCARD; i++) begin
+    for (int i = int'(CNT_DROP_MAC_ERROR); i <= int'(CNT_DROP_SEQ_DISCARD); i++) begin
       check_equal($sformatf("port %0d %s", port, port_cnt_e'(i)), counters[port][i], 0);
     end
     check_equal($sformatf("port %0d DROP_QUEUE_FULL", port), counters[port][CNT_DROP_QUEUE_FULL],

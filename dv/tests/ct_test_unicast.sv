@@ -32,8 +32,8 @@ task automatic test_unicast();
   for (int port = 0; port < NUM_PORTS; port++) begin
     longint unsigned expected;
     expected = seen_before[port];
-    if (port == PORT_A) expected += FRAMES + 1;
-    if (port == PORT_B) expected += FRAMES;
+    if (port == PORT_A) expected += 64'(FRAMES) + 1;
+    if (port == PORT_B) expected += 64'(FRAMES);
     if (tx_count[port][0] != expected) begin
       tb_error($sformatf(
                "unicast: port %0d sent %0d frames, expected %0d", port, tx_count[port][0], expected
