@@ -500,8 +500,9 @@ the source address and classified VID, and its port is the ingress port. A learn
 is valid in both views. The learning engine reads the candidate slots again before it
 writes, so one (SA, VID) pair never has two entries. No learning takes place when the
 (SA, VID) key has a static entry in either view. An existing learned entry for another
-port is moved to the ingress port. If all four candidate slots hold other entries, the
-learn fails and LEARN_FAIL is counted on the ingress port. Learn requests wait in a queue
+port is moved to the ingress port. If all four candidate slots hold other entries and
+relocation (see `Forwarding database`_) finds no room, the learn fails and LEARN_FAIL is
+counted on the ingress port. Learn requests wait in a queue
 of 8, and a request that finds the queue full fails in the same way. A frame whose source
 address is already learned on its ingress port only renews the entry's age. Such a
 refresh can be dropped under load and is never counted in LEARN_FAIL, which counts only
@@ -519,7 +520,13 @@ A sweep takes about 2,100 cycles (at most 2,500) on an idle lookup stage, and lo
 under lookup and learning load, which take priority. A sweep that falls due while one
 runs starts right after it. An entry that is not refreshed is removed no earlier than
 three periods after its last refresh, and no later than four periods plus one sweep plus
-64 cycles of learn latency after it.
+the learn latency after it.
+
+The learn latency is at most 64 cycles while no request ahead in the queue relocates
+entries. A relocation that moves a chain of ``n`` entries takes ``3n + 2`` RAM accesses,
+each in a cycle without a lookup, and every access is served within 10 cycles.
+The longest learn measured in the unit testbench, with lookups at full rate up to the
+first failure, took 310 cycles.
 
 Class and strict priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1015,8 +1022,8 @@ views and its port mask has one bit. A static entry has a port mask per view.
 * INSERT (data ``fdb_entry_t``): writes a static entry with ``ports`` as its admin port
   mask, whatever ``is_static`` holds. An existing entry for the key, learned or static, is
   reused and becomes static. A learned entry made static keeps its learned port as its
-  operational mask until the next commit. TST_FULL if the four candidate slots hold other
-  keys, since a learned entry is never evicted.
+  operational mask until the next commit. TST_FULL if relocation finds no room, since a
+  learned entry is moved but never evicted.
 * DELETE (data ``mac``, ``vid``): removes a learned entry at once, or clears the admin
   view of a static entry. TST_NOT_FOUND if there is no entry.
 * LOOKUP (data ``mac``, ``vid``): returns the slot and the entry in the selected view.
@@ -1025,9 +1032,33 @@ views and its port mask has one bit. A static entry has a port mask per view.
 * FLUSH (data ``ports``): removes every learned entry whose port is in ``ports``, or
   every learned entry when ``ports`` is zero. Static entries stay.
 
-Neither learning nor INSERT moves a resident key, so the forwarding database fills
-before its 8,192 slots are used. With random addresses the first learn failure comes at
-about 2,700 to 3,400 entries.
+A new key, learned or inserted, takes the lowest-numbered way whose candidate slot is
+free. When all four hold other keys, the engine makes room by relocation. It picks one
+learned entry among the candidates and looks for a free slot among that entry's other
+candidates. If there is none, it picks one of the learned entries there in turn, and so
+on along a chain of at most 32 entries. The choices among learned entries are
+pseudo-random, a slot is used at most once in a chain, and static entries never move.
+When the chain ends in a free slot, its entries are moved one at a time, the last one
+first, and the new key takes the first slot of the chain. The learn fails, or INSERT ends
+with TST_FULL, only if no such chain is found.
+
+A moved entry keeps its port, age and validity. It is written into its new slot before
+its old slot is overwritten, so a key being moved is held for a few cycles in two slots
+with the same contents. A frame lookup in any cycle of a relocation therefore finds every
+resident key with its own result, and a frame to a moving address is never flooded.
+Other learns and table commands wait until the relocation ends, so LOOKUP and READ never
+see a key in two slots. A key's slot can change whenever another key is learned or
+inserted, so software finds a key by LOOKUP rather than by a slot it remembers.
+
+While an aging sweep or FLUSH runs, an entry moves only between two rows that are both
+below the sweep's next row or both at or above it. The sweep therefore visits every entry
+exactly once, and relocation finds room less often while it runs.
+
+Any four keys fit, because fewer than four other keys cannot take all four candidate slots
+of a key. Beyond that the capacity depends on the keys. With random addresses and no sweep
+running, learning must reach 6,963 entries (85% of the slots) before its first failure.
+On three seeds of the unit testbench, with lookups at full rate, the first failure came
+at 7,264 to 7,388 entries (88.6% to 90.1%).
 
 READ and LOOKUP return a learned entry with a one-bit port mask, and the entry's age in
 data bits 70:69 (TBL_DATA2 bits 6:5), just above ``fdb_entry_t``. LOOKUP returns
@@ -1315,6 +1346,9 @@ Concurrent requests
    * - Learning against lookup
      - A frame's lookup may or may not see an entry learned from a frame that passed a few
        cycles earlier. The order is free. The result is one entry per (SA, VID).
+   * - Relocation against lookup
+     - A lookup finds every resident key with its own port set in every cycle of a
+       relocation, whichever of its two slots it meets.
    * - Two ingress ports on one queue
      - The order between ports is free, and each ingress port's order is kept.
    * - Table command against a commit

@@ -43,13 +43,18 @@ module ct_fdb
     fdb_key_t                  key;
   } fdb_row_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_INIT,
     ST_IDLE,
     ST_HASH,
     ST_READ,
     ST_EVAL,
-    ST_WRITE
+    ST_WRITE,
+    ST_MOVE_HASH,
+    ST_MOVE_READ,
+    ST_MOVE_EVAL,
+    ST_COPY_READ,
+    ST_COPY_EVAL
   } state_e;
 
   typedef enum logic [1:0] {
@@ -69,6 +74,10 @@ module ct_fdb
   localparam int unsigned ENTRY_W = $bits(fdb_entry_t);
   localparam int unsigned WAY_W = $clog2(FDB_WAYS);
   localparam int unsigned LEARN_DEPTH = 8;
+  // longest chain of learned entries moved to make room for one new key
+  localparam int unsigned MOVE_DEPTH = 32;
+  localparam int unsigned DEPTH_W = $clog2(MOVE_DEPTH + 1);
+  localparam logic [15:0] LFSR_SEED = 16'hace1;
   localparam int unsigned LEARN_PTR_W = $clog2(LEARN_DEPTH);
   localparam int unsigned STARVE_CYCLES = 8;
   localparam int unsigned WAIT_W = $clog2(STARVE_CYCLES + 1);
@@ -87,6 +96,19 @@ module ct_fdb
 
   function automatic port_mask_t port_bit(input port_t port);
     return port_mask_t'(1) << port;
+  endfunction
+
+  // first way of mask at or after start, wrapping
+  function automatic logic [WAY_W-1:0] pick_way(input logic [FDB_WAYS-1:0] mask,
+                                                input logic [WAY_W-1:0] start);
+    logic [WAY_W-1:0] way;
+    logic [WAY_W-1:0] pick;
+    pick = start;
+    for (int step = FDB_WAYS - 1; step >= 0; step--) begin
+      way = start + WAY_W'(step);
+      if (mask[way]) pick = way;
+    end
+    return pick;
   endfunction
 
   function automatic tbl_data_t entry_data(input fdb_row_t row, input logic bank);
@@ -121,8 +143,11 @@ module ct_fdb
   logic s2_en_q;
   logic s2_ver_q;
   fdb_key_t s2_key_q;
+  logic [FDB_WAYS-1:0] s2_way_hit;
+  port_mask_t [FDB_WAYS-1:0] s2_way_ports;
   logic s2_hit;
   port_mask_t s2_ports;
+  logic s2_conflict;
   logic lk_hit_q;
   port_mask_t lk_ports_q;
 
@@ -156,6 +181,20 @@ module ct_fdb
   logic init_done_q, init_done_d;
   logic sync_done_d;
   logic [WAIT_W-1:0] wait_q, wait_d;
+
+  // relocation: the path is a stack of occupied slots, newest at index 0
+  logic [MOVE_DEPTH-1:0][WAY_W-1:0] path_way_q, path_way_d;
+  row_addr_t [MOVE_DEPTH-1:0] path_row_q, path_row_d;
+  logic [DEPTH_W-1:0] path_len_q, path_len_d;
+  logic [WAY_W-1:0] dest_way_q, dest_way_d;
+  row_addr_t dest_row_q, dest_row_d;
+  fdb_key_t move_key_q, move_key_d;
+  fdb_row_t place_row_q, place_row_d;
+  logic copying_q, copying_d;
+  logic [15:0] lfsr_q;
+  logic [FDB_WAYS-1:0] in_path;
+  logic [FDB_WAYS-1:0] same_side;
+
   logic bg_read;
   logic bg_write;
   logic bg_gnt;
@@ -187,11 +226,18 @@ module ct_fdb
   logic us_tick;
   logic period_end;
 
-  assign lk_key   = '{vid: lk_vid_i, mac: lk_mac_i};
+  assign lk_key = '{vid: lk_vid_i, mac: lk_mac_i};
 
-  // a learn is hashed straight from the queue head, a command a cycle after it is taken
-  assign lq_key   = '{vid: lq_q[lq_rd_q].vid, mac: lq_q[lq_rd_q].sa};
-  assign hash_key = (state_q == ST_HASH) ? op_key_q : lq_key;
+  // a learn is hashed straight from the queue head, a command or a moving entry a cycle after
+  // its key is registered
+  assign lq_key = '{vid: lq_q[lq_rd_q].vid, mac: lq_q[lq_rd_q].sa};
+  always_comb begin
+    unique case (state_q)
+      ST_HASH: hash_key = op_key_q;
+      ST_MOVE_HASH: hash_key = move_key_q;
+      default: hash_key = lq_key;
+    endcase
+  end
 
   for (genvar way = 0; way < FDB_WAYS; way++) begin : g_way
     ct_lkp_hash #(
@@ -246,11 +292,20 @@ module ct_fdb
     s2_hit   = 1'b0;
     s2_ports = '0;
     for (int unsigned way = 0; way < FDB_WAYS; way++) begin
-      if (rd_row[way].valid[s2_ver_q] && (rd_row[way].key == s2_key_q)) begin
-        s2_hit = 1'b1;
-        s2_ports = s2_ports |
-            (rd_row[way].is_static ? rd_row[way].ports[s2_ver_q] : port_bit(rd_row[way].port));
+      s2_way_hit[way] = rd_row[way].valid[s2_ver_q] && (rd_row[way].key == s2_key_q);
+      s2_way_ports[way] = rd_row[way].is_static ? rd_row[way].ports[s2_ver_q] :
+          port_bit(rd_row[way].port);
+      if (s2_way_hit[way]) begin
+        s2_hit   = 1'b1;
+        s2_ports = s2_ports | s2_way_ports[way];
       end
+    end
+  end
+
+  always_comb begin
+    s2_conflict = 1'b0;
+    for (int unsigned way = 0; way < FDB_WAYS; way++) begin
+      if (s2_way_hit[way] && (s2_way_ports[way] != s2_ports)) s2_conflict = 1'b1;
     end
   end
 
@@ -336,13 +391,43 @@ module ct_fdb
     end
   end
 
+  // slots a moving entry may take
+  always_comb begin
+    for (int unsigned way = 0; way < FDB_WAYS; way++) begin
+      in_path[way] = 1'b0;
+      for (int unsigned depth = 0; depth < MOVE_DEPTH; depth++) begin
+        if ((DEPTH_W'(depth) < path_len_q) && (path_way_q[depth] == WAY_W'(way))
+            && (path_row_q[depth] == op_row_q[way])) begin
+          in_path[way] = 1'b1;
+        end
+      end
+      // an entry never crosses the row of a running sweep, so the sweep visits it exactly once
+      same_side[way] = !sweep_active_q
+          || ((op_row_q[way] < sweep_row_q) == (path_row_q[0] < sweep_row_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= LFSR_SEED;
+    end else begin
+      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+    end
+  end
+
   // engine: one read-modify-write of the four ways at a time
   always_comb begin
     logic [FDB_WAYS-1:0] match;
     logic [FDB_WAYS-1:0] free;
+    logic [FDB_WAYS-1:0] movable;
+    logic [FDB_WAYS-1:0] alt_free;
+    logic [FDB_WAYS-1:0] alt_move;
     logic [WAY_W-1:0] match_way;
     logic [WAY_W-1:0] free_way;
+    logic [WAY_W-1:0] alt_way;
+    logic [WAY_W-1:0] move_way;
     logic [WAY_W-1:0] read_way;
+    logic start_move;
     // insert makes every entry static, so the command's is_static bit is not read
     /* verilator lint_off UNUSEDSIGNAL */
     fdb_entry_t entry;
@@ -376,6 +461,15 @@ module ct_fdb
     read_next      = 1'b0;
     eng_fail       = '0;
     lq_pop         = 1'b0;
+    path_way_d     = path_way_q;
+    path_row_d     = path_row_q;
+    path_len_d     = path_len_q;
+    dest_way_d     = dest_way_q;
+    dest_row_d     = dest_row_q;
+    move_key_d     = move_key_q;
+    place_row_d    = place_row_q;
+    copying_d      = copying_q;
+    start_move     = 1'b0;
 
     if (period_end) begin
       age_pend_d = 1'b1;
@@ -385,14 +479,21 @@ module ct_fdb
     free  = '0;
     for (int unsigned way = 0; way < FDB_WAYS; way++) begin
       match[way] = (rd_row[way].valid != '0) && (rd_row[way].key == op_key_q);
-      free[way]  = (rd_row[way].valid == '0);
+      free[way] = (rd_row[way].valid == '0);
+      movable[way] = !free[way] && !rd_row[way].is_static;
+      alt_free[way] = free[way] && (WAY_W'(way) != path_way_q[0]) && same_side[way];
+      alt_move[way] = movable[way] && (WAY_W'(way) != path_way_q[0]) && same_side[way]
+          && !in_path[way];
     end
     match_way = '0;
     free_way  = '0;
+    alt_way   = '0;
     for (int way = FDB_WAYS - 1; way >= 0; way--) begin
       if (match[way]) match_way = WAY_W'(way);
       if (free[way]) free_way = WAY_W'(way);
+      if (alt_free[way]) alt_way = WAY_W'(way);
     end
+    move_way = pick_way((state_q == ST_EVAL) ? movable : alt_move, lfsr_q[WAY_W-1:0]);
     read_way = cmd_q.index[FDB_ROW_W+:WAY_W];
     entry = fdb_entry_t'(cmd_q.data[ENTRY_W-1:0]);
     row = '0;
@@ -502,15 +603,19 @@ module ct_fdb
                 wr_row_d[match_way] = row;
                 wr_mask_d[match_way] = 1'b1;
               end
-            end else if (free != '0) begin
-              row.valid = '1;
-              row.port = op_port_q;
-              row.age = AGE_FULL;
-              row.key = op_key_q;
-              wr_row_d[free_way] = row;
-              wr_mask_d[free_way] = 1'b1;
             end else begin
-              eng_fail = port_bit(op_port_q);
+              row.valid = '1;
+              row.port  = op_port_q;
+              row.age   = AGE_FULL;
+              row.key   = op_key_q;
+              if (free != '0) begin
+                wr_row_d[free_way]  = row;
+                wr_mask_d[free_way] = 1'b1;
+              end else if (movable != '0) begin
+                start_move = 1'b1;
+              end else begin
+                eng_fail = port_bit(op_port_q);
+              end
             end
           end
 
@@ -556,16 +661,21 @@ module ct_fdb
                   wr_row_d[match_way] = row;
                   wr_mask_d[match_way] = 1'b1;
                   rsp_hold_d.index = TBL_INDEX_W'({match_way, op_row_q[match_way]});
-                end else if (free != '0) begin
+                end else begin
                   row.valid[admin_q] = 1'b1;
                   row.is_static = 1'b1;
                   row.ports[admin_q] = entry.ports;
                   row.key = op_key_q;
-                  wr_row_d[free_way] = row;
-                  wr_mask_d[free_way] = 1'b1;
-                  rsp_hold_d.index = TBL_INDEX_W'({free_way, op_row_q[free_way]});
-                end else begin
-                  rsp_hold_d.status = TST_FULL;
+                  if (free != '0) begin
+                    wr_row_d[free_way] = row;
+                    wr_mask_d[free_way] = 1'b1;
+                    rsp_hold_d.index = TBL_INDEX_W'({free_way, op_row_q[free_way]});
+                  end else if (movable != '0) begin
+                    start_move = 1'b1;
+                    rsp_hold_d.index = TBL_INDEX_W'({move_way, op_row_q[move_way]});
+                  end else begin
+                    rsp_hold_d.status = TST_FULL;
+                  end
                 end
               end
             endcase
@@ -599,18 +709,97 @@ module ct_fdb
             end
           end
         endcase
-        if (wr_mask_d == '0) begin
+        if (start_move) begin
+          place_row_d = row;
+          path_way_d = {path_way_q[MOVE_DEPTH-2:0], move_way};
+          path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
+          path_len_d = DEPTH_W'(1);
+          move_key_d = rd_row[move_way].key;
+          state_d = ST_MOVE_HASH;
+        end else if (wr_mask_d == '0) begin
           finish = 1'b1;
         end else begin
           state_d = ST_WRITE;
         end
       end
 
+      // The last copy is written first, so every moved entry is held in its new slot before
+      // its old one is overwritten and a lookup finds it at every cycle.
       ST_WRITE: begin
         bg_write = 1'b1;
         if (bg_gnt) begin
-          finish = 1'b1;
+          copying_d = 1'b0;
+          if (!copying_q) begin
+            finish = 1'b1;
+          end else if (path_len_q != '0) begin
+            op_row_d[path_way_q[0]] = path_row_q[0];
+            state_d = ST_COPY_READ;
+          end else begin
+            wr_mask_d = '0;
+            wr_mask_d[dest_way_q] = 1'b1;
+            wr_row_d[dest_way_q] = place_row_q;
+            op_row_d[dest_way_q] = dest_row_q;
+          end
         end
+      end
+
+      // relocation search: the newest entry of the path looks for a free slot of its own
+      ST_MOVE_HASH: begin
+        op_row_d = op_hash;
+        state_d  = ST_MOVE_READ;
+      end
+
+      ST_MOVE_READ: begin
+        bg_read = 1'b1;
+        if (bg_gnt) begin
+          state_d = ST_MOVE_EVAL;
+        end
+      end
+
+      ST_MOVE_EVAL: begin
+        if (alt_free != '0) begin
+          dest_way_d = alt_way;
+          dest_row_d = op_row_q[alt_way];
+          op_row_d[path_way_q[0]] = path_row_q[0];
+          state_d = ST_COPY_READ;
+        end else if ((alt_move != '0) && (path_len_q != DEPTH_W'(MOVE_DEPTH))) begin
+          path_way_d = {path_way_q[MOVE_DEPTH-2:0], move_way};
+          path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
+          path_len_d = path_len_q + DEPTH_W'(1);
+          move_key_d = rd_row[move_way].key;
+          state_d = ST_MOVE_HASH;
+        end else begin
+          path_len_d = '0;
+          finish = 1'b1;
+          if (op_q == OP_CMD) begin
+            rsp_hold_d.status = TST_FULL;
+            rsp_hold_d.index  = cmd_q.index;
+          end else begin
+            eng_fail = port_bit(op_port_q);
+          end
+        end
+      end
+
+      // relocation moves, newest path entry first
+      ST_COPY_READ: begin
+        bg_read = 1'b1;
+        if (bg_gnt) begin
+          state_d = ST_COPY_EVAL;
+        end
+      end
+
+      ST_COPY_EVAL: begin
+        wr_mask_d = '0;
+        wr_mask_d[dest_way_q] = 1'b1;
+        wr_row_d[dest_way_q] = rd_row[path_way_q[0]];
+        op_row_d[dest_way_q] = dest_row_q;
+        dest_way_d = path_way_q[0];
+        dest_row_d = path_row_q[0];
+        path_way_d = {WAY_W'(0), path_way_q[MOVE_DEPTH-1:1]};
+        path_row_d = {row_addr_t'(0), path_row_q[MOVE_DEPTH-1:1]};
+        path_len_d = path_len_q - DEPTH_W'(1);
+        copying_d = 1'b1;
+        state_d = ST_WRITE;
       end
 
       default: state_d = ST_IDLE;
@@ -683,6 +872,14 @@ module ct_fdb
       init_done_q    <= 1'b0;
       sync_done_o    <= 1'b0;
       wait_q         <= '0;
+      path_way_q     <= '0;
+      path_row_q     <= '0;
+      path_len_q     <= '0;
+      dest_way_q     <= '0;
+      dest_row_q     <= '0;
+      move_key_q     <= '0;
+      place_row_q    <= '0;
+      copying_q      <= 1'b0;
       fail_hold_q    <= '0;
       learn_fail_q   <= '0;
     end else begin
@@ -708,6 +905,14 @@ module ct_fdb
       init_done_q    <= init_done_d;
       sync_done_o    <= sync_done_d;
       wait_q         <= wait_d;
+      path_way_q     <= path_way_d;
+      path_row_q     <= path_row_d;
+      path_len_q     <= path_len_d;
+      dest_way_q     <= dest_way_d;
+      dest_row_q     <= dest_row_d;
+      move_key_q     <= move_key_d;
+      place_row_q    <= place_row_d;
+      copying_q      <= copying_d;
       // two failures of one port in one cycle: the second is reported a cycle later
       fail_hold_q    <= (lq_overflow & eng_fail) | (fail_hold_q & (lq_overflow | eng_fail));
       learn_fail_q   <= lq_overflow | eng_fail | fail_hold_q;
@@ -727,11 +932,12 @@ module ct_fdb
   `CT_ASSERT(a_lq_bounds, lq_count_q <= (LEARN_PTR_W + 1)'(LEARN_DEPTH))
   `CT_ASSERT(a_lq_no_pop_empty, lq_pop |-> (lq_count_q != '0))
   `CT_ASSERT(a_way_one_owner, s1_en_q |-> !(bg_gnt && (bg_read || bg_write)))
-  `CT_ASSERT(a_lookup_single_hit, s2_en_q |-> $onehot0
-                                  ({rd_row[0].valid[s2_ver_q] && (rd_row[0].key == s2_key_q),
-                                    rd_row[1].valid[s2_ver_q] && (rd_row[1].key == s2_key_q),
-                                    rd_row[2].valid[s2_ver_q] && (rd_row[2].key == s2_key_q),
-                                    rd_row[3].valid[s2_ver_q] && (rd_row[3].key == s2_key_q)}))
+  // a key being moved is held in two slots for a few cycles, both with the same result
+  `CT_ASSERT(a_lookup_one_result, s2_en_q |-> !s2_conflict)
+  `CT_ASSERT(
+      a_move_learned,
+      (state_q == ST_COPY_EVAL) |-> !rd_row[path_way_q[0]].is_static && (rd_row[path_way_q[0]].valid == '1))
+  `CT_ASSERT(a_path_bound, path_len_q <= DEPTH_W'(MOVE_DEPTH))
   `CT_ASSERT(a_rsp_pulse, rsp_valid_o |=> !rsp_valid_o)
   `CT_ASSERT_KNOWN(a_lk_en_known, lk_en_i)
 

@@ -649,6 +649,7 @@ module tb_lkp;
     test_stress();
     test_capacity();
     test_learn_full();
+    test_learn_sweep();
 
     check_gates();
     $display("results checked %0d (IP %0d, DEST %0d, SOURCE %0d), gate queries %0d", results,

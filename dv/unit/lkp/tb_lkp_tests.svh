@@ -740,33 +740,137 @@ task automatic test_capacity();
   sid_check(full_key, 1'b0);
 endtask
 
+// encodings of the forwarding engine's states and operations
+localparam int unsigned FDB_ST_IDLE = 1;
+localparam int unsigned FDB_ST_COPY_READ = 9;
+localparam int unsigned FDB_ST_COPY_EVAL = 10;
+localparam int unsigned FDB_OP_LEARN = 0;
+
+// random addresses learned so far, each confirmed by an idle learning engine
+mac_t known_mac[$];
+vid_t known_vid[$];
+port_t known_port[$];
+
+int unsigned learn_cycles_max = 0;
+
+// learns one address and waits for the engine; returns 1 if it failed
+task automatic learn_one(input mac_t mac, input vid_t vid, input port_t port, output logic failed);
+  int unsigned guard = 0;
+  failed = 1'b0;
+  learn_valid <= 1'b1;
+  learn <= '{refresh: 1'b0, port: port, vid: vid, sa: mac};
+  @(posedge clk);
+  learn_valid <= 1'b0;
+  do begin
+    @(posedge clk);
+    guard++;
+    if (learn_fail != '0) begin
+      failed = 1'b1;
+      if (learn_fail != port_bit_of(port)) fail("learn failure on the wrong port");
+    end
+  end while ((guard < 3) || ((u_dut.u_fdb.lq_count_q != '0) || ((u_dut.u_fdb.op_q == FDB_OP_LEARN)
+             && (u_dut.u_fdb.state_q != FDB_ST_IDLE))) && (guard < 4000));
+  if (guard >= 4000) fail("learning engine did not go idle");
+  if (guard > learn_cycles_max) learn_cycles_max = guard;
+  repeat (2) begin
+    @(posedge clk);
+    if (learn_fail != '0) failed = 1'b1;
+  end
+  if (!failed) begin
+    string name = fdb_name(mac, vid);
+    known_mac.push_back(mac);
+    known_vid.push_back(vid);
+    known_port.push_back(port);
+    fdb_model[name] = '0;
+    fdb_model[name].valid = '1;
+    fdb_model[name].port = port;
+  end
+endtask
+
+function automatic port_mask_t port_bit_of(input port_t port);
+  return port_mask_t'(1) << port;
+endfunction
+
+// frames to and from learned addresses keep the lookup path busy while entries move
+logic known_traffic = 1'b0;
+always @(posedge clk) begin
+  if (known_traffic && (known_mac.size() != 0)) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (frame_q[port].size() < 2) begin
+        lkp_req_t frame;
+        int unsigned pick = $urandom_range(known_mac.size() - 1);
+        frame = '0;
+        frame.ver = ver;
+        frame.first_time = time_t'({$urandom, $urandom});
+        frame.da = known_mac[pick];
+        frame.vid = known_vid[pick];
+        frame.sa = known_mac[$urandom_range(known_mac.size() - 1)];
+        frame.tag_seen = 1'b1;
+        send_frame(port_t'(port), frame);
+      end
+    end
+  end
+end
+
+// relocation activity, seen from the engine
+int unsigned fdb_moves = 0;
+int unsigned fdb_move_lookups = 0;
+int unsigned fdb_path_max = 0;
+always @(posedge clk) begin
+  if (u_dut.u_fdb.state_q == FDB_ST_COPY_EVAL) fdb_moves++;
+  if (u_dut.u_fdb.s1_en_q && ((u_dut.u_fdb.state_q == FDB_ST_COPY_READ)
+      || (u_dut.u_fdb.state_q == FDB_ST_COPY_EVAL) || u_dut.u_fdb.copying_q)) begin
+    fdb_move_lookups++;
+  end
+  if (int'(u_dut.u_fdb.path_len_q) > fdb_path_max) fdb_path_max = int'(u_dut.u_fdb.path_len_q);
+end
+
+// every known address is still held, on its port and with an age in [age_min, age_max]
+task automatic check_known(input int age_min, input int age_max, input int first, input int last);
+  int age;
+  for (int i = first; i < last; i++) begin
+    fdb_check(known_mac[i], known_vid[i], age);
+    if ((age < age_min) || (age > age_max)) begin
+      fail($sformatf("address %0d has age %0d, expected %0d to %0d", i, age, age_min, age_max));
+    end
+  end
+endtask
+
 task automatic test_learn_full();
-  int unsigned count = 0;
+  localparam int unsigned TARGET = FDB_ENTRIES * 85 / 100;
   mac_t mac;
   vid_t vid;
+  port_t port;
   tbl_rsp_t rsp;
   logic failed = 1'b0;
+  int unsigned moves_before;
 
   $display("test_learn_full");
   do_reset();
-  while (!failed && (count < FDB_ENTRIES)) begin
-    mac = {8'h02, 40'({$urandom, $urandom})};
-    vid = vid_t'($urandom);
-    learn_valid <= 1'b1;
-    learn <= '{refresh: 1'b0, port: 3'd5, vid: vid, sa: mac};
-    @(posedge clk);
-    learn_valid <= 1'b0;
-    repeat (12) begin
-      @(posedge clk);
-      if (learn_fail != '0) begin
-        failed = 1'b1;
-        if (learn_fail != 8'h20) fail("learn failure on the wrong port");
-      end
-    end
-    count++;
+  known_mac.delete();
+  known_vid.delete();
+  known_port.delete();
+  known_traffic = 1'b1;
+  gap_max = 0;
+  moves_before = fdb_moves;
+  while (!failed && (known_mac.size() < FDB_ENTRIES)) begin
+    mac  = {8'h02, 40'({$urandom, $urandom})};
+    vid  = vid_t'($urandom);
+    port = port_t'($urandom);
+    learn_one(mac, vid, port, failed);
   end
-  $display("learning: first failure after %0d addresses (%0d slots)", count, FDB_ENTRIES);
+  known_traffic = 1'b0;
+  wait_drained();
+  $display("learning: first failure after %0d addresses (%0d slots, %0d.%0d%%)", known_mac.size(),
+           FDB_ENTRIES, known_mac.size() * 100 / FDB_ENTRIES,
+           (known_mac.size() * 1000 / FDB_ENTRIES) % 10);
+  $display("learning: %0d moves, longest chain %0d, longest learn %0d cycles, %0d lookups during moves",
+           fdb_moves - moves_before, fdb_path_max, learn_cycles_max, fdb_move_lookups);
   if (!failed) fail("learning never failed");
+  if (known_mac.size() < TARGET) begin
+    fail($sformatf("first learn failure at %0d addresses, below %0d", known_mac.size(), TARGET));
+  end
+  if (fdb_move_lookups == 0) fail("no lookup met a relocation");
   for (int way = 0; way < FDB_WAYS; way++) begin
     fdb_entry_t entry;
     command(TBL_FDB, TOP_READ, 1'b1, fdb_slot(mac, vid, way), '0, rsp);
@@ -774,6 +878,75 @@ task automatic test_learn_full();
     if (!rsp.data[TBL_DATA_W-1] || ((entry.mac == mac) && (entry.vid == vid))) begin
       fail("learn failed although a candidate slot was free");
     end
+  end
+
+  // nothing was lost on the way
+  check_known(3, 3, 0, known_mac.size());
+endtask
+
+// relocations during an aging sweep and a flush: every entry is visited exactly once
+task automatic test_learn_sweep();
+  localparam int unsigned PRELOAD = FDB_ENTRIES * 3 / 4;
+  localparam int unsigned SWEEP_LEARNS = 400;
+  logic failed;
+  int unsigned old_count;
+  int unsigned moves_before;
+  tbl_rsp_t rsp;
+
+  $display("test_learn_sweep");
+  do_reset();
+  known_mac.delete();
+  known_vid.delete();
+  known_port.delete();
+  while (known_mac.size() < PRELOAD) begin
+    learn_one({8'h02, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+              failed);
+    if (failed) fail("learn failure below three quarters of the table");
+  end
+  old_count = known_mac.size();
+
+  // one aging sweep while learning moves entries
+  moves_before = fdb_moves;
+  now_step = 3;
+  glob_cfg.age_period = 32'd1;
+  glob_cfg.age_en = 1'b1;
+  while (!u_dut.u_fdb.sweep_active_q) @(posedge clk);
+  glob_cfg.age_en = 1'b0;
+  for (int i = 0; (i < SWEEP_LEARNS) && u_dut.u_fdb.sweep_active_q; i++) begin
+    learn_one({8'h02, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+              failed);
+  end
+  while (u_dut.u_fdb.sweep_active_q) @(posedge clk);
+  $display("aging sweep: %0d moves while it ran", fdb_moves - moves_before);
+  if (fdb_moves == moves_before) fail("no relocation during the aging sweep");
+  check_known(2, 2, 0, old_count);
+  check_known(2, 3, old_count, known_mac.size());
+
+  // a flush of port 7 while learning on the other ports moves entries
+  for (int i = 0; i < 64; i++) begin
+    learn_one({8'h04, 40'({$urandom, $urandom})}, vid_t'($urandom), 3'd7, failed);
+  end
+  moves_before = fdb_moves;
+  fork
+    command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
+    begin
+      while (!u_dut.u_fdb.sweep_active_q) @(posedge clk);
+      while (u_dut.u_fdb.sweep_active_q) begin
+        learn_one({8'h02, 40'({$urandom, $urandom})}, vid_t'($urandom),
+                  port_t'($urandom_range(6)), failed);
+      end
+    end
+  join
+  expect_status("FDB flush port 7", rsp, TST_OK);
+  $display("flush: %0d moves while it ran", fdb_moves - moves_before);
+  for (int i = known_mac.size() - 1; i >= 0; i--) begin
+    if (known_port[i] == 3'd7) begin
+      fdb_model.delete(fdb_name(known_mac[i], known_vid[i]));
+    end
+  end
+  for (int i = 0; i < known_mac.size(); i++) begin
+    int age;
+    fdb_check(known_mac[i], known_vid[i], age);
   end
 endtask
 
