@@ -739,15 +739,17 @@ and its cycle in which ``T`` falls is ended there:
   ``T`` falls inside it, and otherwise ends normally.
 
 The decision for a cycle is taken when the cycle's first segment enters the engine's
-window, which holds the segment in force and up to four following segments. That is within
-4 cycles after the end of the segment five places before the cycle start. The effective
-time is known from the cycle after COMMIT_STATUS shows the commit armed with COMMIT_EFF
-final (see `Commit`_). A commit whose effective time is known at least one old cycle plus
-five segments before it is therefore always stretched or cut by the first rule.
+window, which holds the segment in force and up to five following segments. That is within
+4 cycles after the end of the segment six places before the cycle start. The effective
+time is known 4 cycles after COMMIT_STATUS shows the commit armed with COMMIT_EFF final
+(see `Commit`_). A commit whose effective time is known at least one old cycle plus six
+segments before it is therefore always stretched or cut by the first rule.
 
 The segments of the new list follow ``T`` on the timeline, so the guard band treats ``T`` as
 a close for every class that the new list's first segment does not open, and a class open
-on both sides of ``T`` is not closed there. At ``T`` the hold state is that of the new
+on both sides of ``T`` is not closed there. While the engine joins the new list, which takes
+up to 40 cycles after the effective time becomes known, ``T`` can count as a close for every
+class. At ``T`` the hold state is that of the new
 list's first segment, and the advanced edges of ``hold_o`` are taken on the joined
 timeline. A new list with length 0 or cycle time 0 opens every gate with hold state 0 from
 ``T``.

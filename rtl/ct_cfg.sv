@@ -23,18 +23,21 @@ module ct_cfg
     output logic                pslverr_o,
     output logic                irq_o,
 
-    input  time_t                                    now_i,
-    input  logic                                     time_step_i,
-    input  logic                                     init_done_i,
-    output logic                                     ready_o,
-    output port_cfg_t [NUM_PORTS-1:0]                port_cfg_o,
-    output port_cfg_t [          1:0][NUM_PORTS-1:0] port_cfg_bank_o,
-    output glob_cfg_t                                glob_cfg_o,
+    input  time_t                                     now_i,
+    input  logic                                      time_step_i,
+    input  logic                                      init_done_i,
+    output logic                                      ready_o,
+    output port_cfg_t  [NUM_PORTS-1:0]                port_cfg_o,
+    output port_cfg_t  [          1:0][NUM_PORTS-1:0] port_cfg_bank_o,
+    output glob_cfg_t                                 glob_cfg_o,
+    output sched_cfg_t [          1:0][NUM_PORTS-1:0] sched_cfg_bank_o,
+    output logic       [NUM_PORTS-1:0]                sched_written_o,
 
     output logic        ver_o,
     output logic        flip_o,
     output logic        commit_pending_o,
     output time_t       commit_eff_o,
+    output logic        commit_cancel_o,
     input  logic        latent_error_i,
     input  logic  [1:0] ver_busy_i,
     output logic        sync_req_o,
@@ -91,6 +94,11 @@ module ct_cfg
   localparam int unsigned PORT_PREEMPT_OFFSET = 'h0c;
   localparam int unsigned PORT_QUEUE_LIMIT_OFFSET = 'h10;
   localparam int unsigned PORT_LIMIT_OFFSET = 'h14;
+  localparam int unsigned PORT_GCL_LEN_OFFSET = 'h18;
+  localparam int unsigned PORT_CYCLE_TIME_OFFSET = 'h1c;
+  localparam int unsigned PORT_CYCLE_EXT_OFFSET = 'h20;
+  localparam int unsigned PORT_HOLD_ADV_OFFSET = 'h24;
+  localparam int unsigned PORT_REL_ADV_OFFSET = 'h28;
 
   // reset values
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4354_0100;
@@ -101,7 +109,7 @@ module ct_cfg
   localparam len_t RESET_MAX_FRAME_LEN = LEN_W'(1522);
   localparam logic [APB_DW-1:0] RESET_AGE_PERIOD_US = 1_000_000;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_STATUS,
@@ -131,6 +139,11 @@ module ct_cfg
     REG_PORT_PREEMPT,
     REG_PORT_QUEUE_LIMIT,
     REG_PORT_LIMIT,
+    REG_PORT_GCL_LEN,
+    REG_PORT_CYCLE_TIME,
+    REG_PORT_CYCLE_EXT,
+    REG_PORT_HOLD_ADV,
+    REG_PORT_REL_ADV,
     REG_COUNTER
   } reg_e;
 
@@ -256,6 +269,11 @@ module ct_cfg
               PORT_PREEMPT_OFFSET: sel.id = REG_PORT_PREEMPT;
               PORT_QUEUE_LIMIT_OFFSET: sel.id = REG_PORT_QUEUE_LIMIT;
               PORT_LIMIT_OFFSET: sel.id = REG_PORT_LIMIT;
+              PORT_GCL_LEN_OFFSET: sel.id = REG_PORT_GCL_LEN;
+              PORT_CYCLE_TIME_OFFSET: sel.id = REG_PORT_CYCLE_TIME;
+              PORT_CYCLE_EXT_OFFSET: sel.id = REG_PORT_CYCLE_EXT;
+              PORT_HOLD_ADV_OFFSET: sel.id = REG_PORT_HOLD_ADV;
+              PORT_REL_ADV_OFFSET: sel.id = REG_PORT_REL_ADV;
               default: sel.id = REG_NONE;
             endcase
           end else if ((addr & ~APB_AW'(NUM_PORTS * CNT_STRIDE - 1)) == ADDR_CNT_BASE) begin
@@ -279,7 +297,38 @@ module ct_cfg
   function automatic logic staged(input reg_e id);
     return id inside {REG_COMMIT_TIME_LO, REG_COMMIT_TIME_HI, REG_COMMIT_CYCLE,
         REG_MAX_FRAME_LEN, REG_PORT_VLAN, REG_PORT_SPEED, REG_PORT_PRIO_MAP,
-        REG_PORT_PREEMPT, REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT};
+        REG_PORT_PREEMPT, REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT} || sched_reg(id);
+  endfunction
+
+  function automatic logic sched_reg(input reg_e id);
+    return id inside {REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT,
+        REG_PORT_HOLD_ADV, REG_PORT_REL_ADV};
+  endfunction
+
+  function automatic logic [APB_DW-1:0] sched_read(input sched_cfg_t cfg, input reg_e id);
+    unique case (id)
+      REG_PORT_GCL_LEN: return APB_DW'(cfg.gcl_len);
+      REG_PORT_CYCLE_TIME: return cfg.cycle_time;
+      REG_PORT_CYCLE_EXT: return cfg.cycle_ext;
+      REG_PORT_HOLD_ADV: return APB_DW'(cfg.hold_adv);
+      REG_PORT_REL_ADV: return APB_DW'(cfg.rel_adv);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic sched_cfg_t sched_write(input sched_cfg_t cfg, input reg_e id,
+                                             input logic [APB_DW-1:0] data);
+    sched_cfg_t result;
+    result = cfg;
+    unique case (id)
+      REG_PORT_GCL_LEN: result.gcl_len = data[GCL_LEN_W-1:0];
+      REG_PORT_CYCLE_TIME: result.cycle_time = data;
+      REG_PORT_CYCLE_EXT: result.cycle_ext = data;
+      REG_PORT_HOLD_ADV: result.hold_adv = data[HOLD_ADV_W-1:0];
+      REG_PORT_REL_ADV: result.rel_adv = data[HOLD_ADV_W-1:0];
+      default: result = cfg;
+    endcase
+    return result;
   endfunction
 
   function automatic logic [APB_DW-1:0] port_read(input port_cfg_t cfg, input reg_e id);
@@ -342,6 +391,10 @@ module ct_cfg
   port_cfg_t [1:0][NUM_PORTS-1:0] port_bank_q;
   port_cfg_t [NUM_PORTS-1:0] port_admin;
   port_cfg_t [NUM_PORTS-1:0] port_oper;
+  sched_cfg_t [1:0][NUM_PORTS-1:0] sched_bank_q;
+  sched_cfg_t [NUM_PORTS-1:0] sched_admin;
+  sched_cfg_t [NUM_PORTS-1:0] sched_oper;
+  logic [NUM_PORTS-1:0] sched_written_q;
 
   // apb
   logic pready_q;
@@ -451,6 +504,11 @@ module ct_cfg
       REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT: begin
         rd_data_d =
             port_read(sel_d.oper ? port_oper[sel_d.port] : port_admin[sel_d.port], sel_d.id);
+      end
+      REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT, REG_PORT_HOLD_ADV,
+      REG_PORT_REL_ADV: begin
+        rd_data_d =
+            sched_read(sel_d.oper ? sched_oper[sel_d.port] : sched_admin[sel_d.port], sel_d.id);
       end
       default: rd_data_d = '0;
     endcase
@@ -578,6 +636,35 @@ module ct_cfg
   assign port_cfg_o      = port_oper;
   assign port_cfg_bank_o = port_bank_q;
 
+  // list and hold registers, banked the same way
+  assign sched_oper      = sched_bank_q[ver_o];
+  assign sched_admin     = sched_bank_q[!ver_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_bank_q <= '0;
+    end else if (sync_req_o) begin
+      sched_bank_q[!ver_o] <= sched_oper;
+    end else if (write && !sel_q.oper && sched_reg(sel_q.id)) begin
+      sched_bank_q[!ver_o][sel_q.port] <= sched_write(sched_admin[sel_q.port], sel_q.id, pwdata_i);
+    end
+  end
+
+  // a list counts as written when its length, cycle or extension is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_written_q <= '0;
+    end else if (sync_req_o) begin
+      sched_written_q <= '0;
+    end else if (write && !sel_q.oper
+                 && (sel_q.id inside {REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT})) begin
+      sched_written_q[sel_q.port] <= 1'b1;
+    end
+  end
+
+  assign sched_cfg_bank_o = sched_bank_q;
+  assign sched_written_o  = sched_written_q;
+
   // maximum frame length is sampled at the first beat, so a register pair is enough
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -638,6 +725,7 @@ module ct_cfg
       .error_o     (commit_error),
       .ver_o       (ver_o),
       .flip_o      (flip_o),
+      .cancel_o    (commit_cancel_o),
       .ver_busy_i  (ver_busy_i),
       .sync_req_o  (sync_req_o),
       .sync_done_i (sync_done_i)
@@ -686,6 +774,8 @@ module ct_cfg
                              (max_len_admin_q)))
   `CT_ASSERT(a_oper_at_flip, !flip_o |=> ($stable(port_oper) && $stable(max_len_oper_q)))
   `CT_ASSERT(a_banks_equal_after_sync, sync_req_o |=> (port_bank_q[0] == port_bank_q[1]))
+  `CT_ASSERT(a_sched_banks_equal_after_sync, sync_req_o |=> (sched_bank_q[0] == sched_bank_q[1]))
+  `CT_ASSERT(a_sched_admin_locked, (commit_locked && !sync_req_o) |=> $stable(sched_bank_q))
   `CT_ASSERT(a_sync_while_locked, sync_req_o |-> commit_syncing)
   `CT_ASSERT(a_counter_read_in_capture, cnt_rd_en_o |-> capture)
   `CT_ASSERT(a_no_write_on_error, (access && error_q) |-> !write)

@@ -28,6 +28,7 @@ module ct_commit
 
     output logic       ver_o,
     output logic       flip_o,
+    output logic       cancel_o,
     input  logic [1:0] ver_busy_i,
     output logic       sync_req_o,
     input  logic       sync_done_i
@@ -231,6 +232,7 @@ module ct_commit
   assign count_o = count_q;
   assign ver_o = ver_q;
   assign flip_o = flip;
+  assign cancel_o = cancel_i && armed_o && !flip;
   assign sync_req_o = sync_req_q;
 
   `CT_ASSERT(a_arm_when_idle, arm_i |-> (state_q == ST_IDLE))

@@ -534,6 +534,27 @@ package ct_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // wire time in ns at the port speed: minimum frame, FCS, preamble, delimiter and gap
+  localparam int unsigned WIRE_NS_W = 19;
+  localparam int unsigned WIRE_OVERHEAD_BYTES = 24;
+  localparam int unsigned WIRE_MIN_BYTES = 60;
+
+  // a fifth is taken as a multiply by 52429 / 2^18, which is exact below 2^18
+  function automatic logic [WIRE_NS_W-1:0] wire_ns(input len_t length, input speed_e speed);
+    logic [LEN_W:0] bytes;
+    logic [17:0] scaled;
+    logic [34:0] product;
+    bytes = (length < len_t'(WIRE_MIN_BYTES)) ? (LEN_W + 1)'(WIRE_MIN_BYTES) : (LEN_W + 1)'(length);
+    bytes = bytes + (LEN_W + 1)'(WIRE_OVERHEAD_BYTES);
+    scaled = (speed == SPEED_10G) ? (18'(bytes) << 2) + 18'd4 : (18'(bytes) << 4) + 18'd4;
+    product = 35'(scaled) * 35'd52429;
+    case (speed)
+      SPEED_1G: return WIRE_NS_W'(bytes) << 3;
+      SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
+      default: return WIRE_NS_W'(product >> 18);
+    endcase
+  endfunction
+
   function automatic int unsigned clog2_min1(input int unsigned value);
     return (value <= 2) ? 1 : $clog2(value);
   endfunction

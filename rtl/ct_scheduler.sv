@@ -3,7 +3,7 @@
 module ct_scheduler
   import ct_pkg::*;
 #(
-    localparam int unsigned CLOSE_NS_W = 32
+    localparam int unsigned CLOSE_NS_W = 20
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,21 +25,19 @@ module ct_scheduler
     input  logic     deq_ready_i,
 
     input logic rsp_valid_i,
-    input logic rsp_stream_i
+    input logic rsp_stream_i,
+
+    output tc_t [1:0] head_tc_o
 );
 
   localparam int unsigned NUM_STREAMS_PER_PORT = 2;
-  localparam int unsigned ETH_OVERHEAD_BYTES = 12;
-  localparam int unsigned ETH_MIN_BYTES = 60;
-  localparam int unsigned WIRE_W = 20;
-  localparam int unsigned CLOSE_W = 35;
   localparam int unsigned PENDING_W = 2;
   localparam int unsigned MAX_PENDING = 2;
 
   // gate inputs pass two registers and queue heads one, so the guard band compare has a
   // stage of its own
   logic [NUM_TC-1:0] gate_open_early_q;
-  logic [NUM_TC-1:0][CLOSE_W-1:0] close_scaled_q;
+  logic [NUM_TC-1:0][CLOSE_NS_W-1:0] close_q;
   speed_e speed_q;
   qhead_t [NUM_TC-1:0] qhead_q;
   logic [NUM_TC-1:0] gate_open_q;
@@ -68,49 +66,24 @@ module ct_scheduler
   logic deq_load;
   logic pick_stream;
 
-  // time to close scaled so that both sides of the guard band compare are integers
-  function automatic logic [CLOSE_W-1:0] close_scale(input logic [CLOSE_NS_W-1:0] close_ns,
-                                                     input speed_e speed);
-    logic [CLOSE_W-1:0] close;
-    close = CLOSE_W'(close_ns);
-    if (speed == SPEED_10G || speed == SPEED_2G5) begin
-      return (close << 2) + close;
-    end
-    return close;
-  endfunction
-
-  // wire bytes in ns, times the scale above: 4/5 ns a byte at 10G, 16/5 at 2.5G
-  function automatic logic [WIRE_W-1:0] wire_scaled(input len_t length, input speed_e speed);
-    logic [WIRE_W-1:0] bytes;
-    bytes = (length < len_t'(ETH_MIN_BYTES)) ? WIRE_W'(ETH_MIN_BYTES) : WIRE_W'(length);
-    bytes = bytes + WIRE_W'(ETH_OVERHEAD_BYTES);
-    case (speed)
-      SPEED_10G: return bytes << 2;
-      SPEED_2G5: return bytes << 4;
-      SPEED_1G:  return bytes << 3;
-      default:   return (bytes << 6) + (bytes << 4);
-    endcase
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qhead_q <= '0;
       gate_open_early_q <= '0;
-      close_scaled_q <= '0;
+      close_q <= '0;
       speed_q <= SPEED_10G;
       gate_open_q <= '0;
       fits_q <= '0;
       tc_preempt_q <= '0;
     end else begin
       gate_open_early_q <= gate_open_i;
-      for (int tc = 0; tc < NUM_TC; tc++) begin
-        close_scaled_q[tc] <= close_scale(gate_close_ns_i[tc], speed_i);
-      end
+      close_q <= gate_close_ns_i;
       speed_q <= speed_i;
       qhead_q <= qhead_i;
       gate_open_q <= gate_open_early_q;
       for (int tc = 0; tc < NUM_TC; tc++) begin
-        fits_q[tc] <= CLOSE_W'(wire_scaled(qhead_i[tc].egress_len, speed_q)) <= close_scaled_q[tc];
+        fits_q[tc] <= CLOSE_NS_W'(wire_ns(qhead_i[tc].egress_len, speed_q)) +
+            CLOSE_NS_W'(GUARD_MARGIN_NS) <= close_q[tc];
       end
       tc_preempt_q <= tc_preempt_i;
     end
@@ -217,6 +190,7 @@ module ct_scheduler
 
   assign deq_valid_o = deq_valid_q;
   assign deq_o = deq_q;
+  assign head_tc_o = {order_q[1][0], order_q[0][0]};
 
   `CT_ASSERT_HOLD(a_deq_hold, deq_valid_o, deq_ready_i, deq_o)
   `CT_ASSERT_KNOWN(a_deq_known, deq_valid_o)

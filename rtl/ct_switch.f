@@ -21,6 +21,9 @@ rtl/ct_qm_next_frame.sv
 rtl/ct_qm_release.sv
 rtl/ct_buffer.sv
 rtl/ct_queue_mgr.sv
+rtl/ct_gcl_phase.sv
+rtl/ct_gcl_engine.sv
+rtl/ct_gcl_tables.sv
 rtl/ct_scheduler.sv
 rtl/ct_tx_edit.sv
 rtl/ct_tx_ctx.sv

@@ -54,12 +54,18 @@ module ct_switch
   port_cfg_t [1:0][NUM_PORTS-1:0] port_cfg_bank;
   glob_cfg_t glob_cfg;
   logic oper_ver;
-  // commit timing is for the schedules, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic commit_flip;
   logic commit_pending;
   time_t commit_eff;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic commit_cancel;
+  sched_cfg_t [1:0][NUM_PORTS-1:0] sched_cfg_bank;
+  logic [NUM_PORTS-1:0] sched_written;
+  logic [NUM_PORTS-1:0] gcl_tbl_written;
+  logic [NUM_PORTS-1:0] gcl_rd_en;
+  logic [NUM_PORTS-1:0] gcl_rd_bank;
+  logic [NUM_PORTS-1:0][GCL_AW-1:0] gcl_rd_addr;
+  gcl_entry_t [NUM_PORTS-1:0] gcl_rd_data;
+  logic gcl_init_done;
   logic sync_req;
   logic [1:0] ver_busy;
   logic init_done;
@@ -188,7 +194,8 @@ module ct_switch
       .valid_o   (time_valid)
   );
 
-  assign init_done = buf_init_done && cls_init_done && stats_init_done && time_valid;
+  assign init_done = buf_init_done && cls_init_done && stats_init_done && gcl_init_done
+                   && time_valid;
   assign ver_busy  = dec_ver_busy | rx_ver_busy[0] | rx_ver_busy[1] | rx_ver_busy[2]
                    | rx_ver_busy[3] | rx_ver_busy[4] | rx_ver_busy[5] | rx_ver_busy[6]
                    | rx_ver_busy[7];
@@ -214,10 +221,13 @@ module ct_switch
       .port_cfg_o      (port_cfg),
       .port_cfg_bank_o (port_cfg_bank),
       .glob_cfg_o      (glob_cfg),
+      .sched_cfg_bank_o(sched_cfg_bank),
+      .sched_written_o (sched_written),
       .ver_o           (oper_ver),
       .flip_o          (commit_flip),
       .commit_pending_o(commit_pending),
       .commit_eff_o    (commit_eff),
+      .commit_cancel_o (commit_cancel),
       .latent_error_i  (latent_error),
       .ver_busy_i      (ver_busy),
       .sync_req_o      (sync_req),
@@ -253,17 +263,23 @@ module ct_switch
       .done_rsp_o     (tbl_done_rsp)
   );
 
-  // gate control lists: not built
-  ct_tbl_stub u_sched_tables (
+  ct_gcl_tables u_sched_tables (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .ver_i      (oper_ver),
       .req_valid_i(tgt_req_valid[TGT_SCHED]),
       .req_i      (tbl_req),
       .req_ready_o(tgt_req_ready[TGT_SCHED]),
       .rsp_valid_o(tgt_rsp_valid[TGT_SCHED]),
       .rsp_o      (tgt_rsp[TGT_SCHED]),
       .sync_req_i (sync_req),
-      .sync_done_o(tgt_sync_done[TGT_SCHED])
+      .sync_done_o(tgt_sync_done[TGT_SCHED]),
+      .rd_en_i    (gcl_rd_en),
+      .rd_bank_i  (gcl_rd_bank),
+      .rd_addr_i  (gcl_rd_addr),
+      .rd_data_o  (gcl_rd_data),
+      .written_o  (gcl_tbl_written),
+      .init_done_o(gcl_init_done)
   );
 
   // stream gates and meters: not built
@@ -473,41 +489,53 @@ module ct_switch
     ct_tx_port #(
         .PORT(port)
     ) u_tx_port (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .ready_i        (ready_o),
-        .now_i          (now),
-        .port_cfg_i     (port_cfg[port]),
-        .qhead_i        (qhead[port]),
-        .deq_valid_o    (deq_valid[port]),
-        .deq_o          (deq[port]),
-        .deq_ready_i    (deq_ready[port]),
-        .rsp_valid_i    (deq_rsp_valid[port]),
-        .rsp_i          (deq_rsp[port]),
-        .rd_valid_o     (rd_valid[2*port+:2]),
-        .rd_cell_o      (rd_cell[2*port+:2]),
-        .rd_urgent_o    (rd_urgent[2*port+:2]),
-        .rd_ready_i     (rd_ready[2*port+:2]),
-        .rd_data_valid_i(rd_data_valid[2*port+:2]),
-        .rd_data_i      (rd_data),
-        .rd_next_i      (rd_next),
-        .done_valid_o   (done_valid[2*port+:2]),
-        .done_o         (done[2*port+:2]),
-        .done_ready_i   (done_ready[2*port+:2]),
-        .tx_e_tdata_o   (tx_e_tdata_o[port]),
-        .tx_e_tkeep_o   (tx_e_tkeep_o[port]),
-        .tx_e_tlast_o   (tx_e_tlast_o[port]),
-        .tx_e_tvalid_o  (tx_e_tvalid_o[port]),
-        .tx_e_tready_i  (tx_e_tready_i[port]),
-        .tx_p_tdata_o   (tx_p_tdata_o[port]),
-        .tx_p_tkeep_o   (tx_p_tkeep_o[port]),
-        .tx_p_tlast_o   (tx_p_tlast_o[port]),
-        .tx_p_tvalid_o  (tx_p_tvalid_o[port]),
-        .tx_p_tready_i  (tx_p_tready_i[port]),
-        .hold_o         (hold_o[port]),
-        .tx_express_o   (tx_express_ev[port]),
-        .tx_preempt_o   (tx_preempt_ev[port]),
-        .tx_bytes_o     (tx_bytes[port])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .ready_i         (ready_o),
+        .now_i           (now),
+        .time_step_i     (time_step),
+        .port_cfg_i      (port_cfg[port]),
+        .sched_cfg_i     ({sched_cfg_bank[1][port], sched_cfg_bank[0][port]}),
+        .ver_i           (oper_ver),
+        .flip_i          (commit_flip),
+        .commit_pending_i(commit_pending),
+        .commit_eff_i    (commit_eff),
+        .commit_cancel_i (commit_cancel),
+        .gcl_written_i   (sched_written[port] || gcl_tbl_written[port]),
+        .gcl_rd_en_o     (gcl_rd_en[port]),
+        .gcl_rd_bank_o   (gcl_rd_bank[port]),
+        .gcl_rd_addr_o   (gcl_rd_addr[port]),
+        .gcl_rd_data_i   (gcl_rd_data[port]),
+        .qhead_i         (qhead[port]),
+        .deq_valid_o     (deq_valid[port]),
+        .deq_o           (deq[port]),
+        .deq_ready_i     (deq_ready[port]),
+        .rsp_valid_i     (deq_rsp_valid[port]),
+        .rsp_i           (deq_rsp[port]),
+        .rd_valid_o      (rd_valid[2*port+:2]),
+        .rd_cell_o       (rd_cell[2*port+:2]),
+        .rd_urgent_o     (rd_urgent[2*port+:2]),
+        .rd_ready_i      (rd_ready[2*port+:2]),
+        .rd_data_valid_i (rd_data_valid[2*port+:2]),
+        .rd_data_i       (rd_data),
+        .rd_next_i       (rd_next),
+        .done_valid_o    (done_valid[2*port+:2]),
+        .done_o          (done[2*port+:2]),
+        .done_ready_i    (done_ready[2*port+:2]),
+        .tx_e_tdata_o    (tx_e_tdata_o[port]),
+        .tx_e_tkeep_o    (tx_e_tkeep_o[port]),
+        .tx_e_tlast_o    (tx_e_tlast_o[port]),
+        .tx_e_tvalid_o   (tx_e_tvalid_o[port]),
+        .tx_e_tready_i   (tx_e_tready_i[port]),
+        .tx_p_tdata_o    (tx_p_tdata_o[port]),
+        .tx_p_tkeep_o    (tx_p_tkeep_o[port]),
+        .tx_p_tlast_o    (tx_p_tlast_o[port]),
+        .tx_p_tvalid_o   (tx_p_tvalid_o[port]),
+        .tx_p_tready_i   (tx_p_tready_i[port]),
+        .hold_o          (hold_o[port]),
+        .tx_express_o    (tx_express_ev[port]),
+        .tx_preempt_o    (tx_preempt_ev[port]),
+        .tx_bytes_o      (tx_bytes[port])
     );
   end
 

@@ -30,7 +30,9 @@ module ct_tx_ctx
     output logic              tlast_o,
     output logic              tvalid_o,
     input  logic              tready_i,
+    input  logic              first_ok_i,
 
+    output len_t head_len_o,
     output logic frame_end_o,
     output len_t bytes_o
 );
@@ -191,6 +193,7 @@ module ct_tx_ctx
       .frame_valid_i(count != '0),
       .frame_i      (head.rsp),
       .start_ok_i   (!done_valid_q),
+      .first_ok_i   (first_ok_i),
       .stage_i      (stage_q),
       .slot_full_i  (slot_full_q),
       .cell_due_i   (inflight_q && inflight_ptr_q == rd_ptr_q),
@@ -230,6 +233,7 @@ module ct_tx_ctx
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
   assign frame_end_o = frame_end_q;
+  assign head_len_o = head.rsp.egress_len;
   assign bytes_o = bytes_q;
 
   `CT_ASSERT(a_rsp_space, rsp_valid_i |-> (count < ptr_t'(DEPTH)))

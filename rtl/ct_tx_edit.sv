@@ -15,6 +15,7 @@ module ct_tx_edit
     input deq_rsp_t frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic start_ok_i,
+    input logic first_ok_i,
 
     input  cell_data_t [1:0] stage_i,
     input  logic       [1:0] slot_full_i,
@@ -321,7 +322,9 @@ module ct_tx_edit
 
   assign fire = tvalid_o && tready_i;
   assign load_slot = !out_valid_q || fire;
-  assign load = (state_q == EDIT_SEND) && !loaded_all_q && load_slot && avail;
+  // the first beat also waits for its gate and guard band
+  assign load = (state_q == EDIT_SEND) && !loaded_all_q && load_slot && avail
+      && (beat_q != '0 || first_ok_i);
 
   assign next_keep = is_last ? last_keep_q : '1;
   always_comb begin

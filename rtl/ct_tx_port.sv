@@ -9,14 +9,24 @@ module ct_tx_port
     input logic rst_ni,
     input logic ready_i,
 
-    // time reaches the gate control list engine, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input time_t now_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic time_step_i,
     // the scheduler uses the preemption and speed fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input port_cfg_t port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input  sched_cfg_t [       1:0] sched_cfg_i,
+    input  logic                    ver_i,
+    input  logic                    flip_i,
+    input  logic                    commit_pending_i,
+    input  time_t                   commit_eff_i,
+    input  logic                    commit_cancel_i,
+    input  logic                    gcl_written_i,
+    output logic                    gcl_rd_en_o,
+    output logic                    gcl_rd_bank_o,
+    output logic       [GCL_AW-1:0] gcl_rd_addr_o,
+    input  gcl_entry_t              gcl_rd_data_i,
 
     input  qhead_t   [NUM_TC-1:0] qhead_i,
     output logic                  deq_valid_o,
@@ -58,10 +68,16 @@ module ct_tx_port
 
   localparam int unsigned CTX_EXPRESS = 0;
   localparam int unsigned CTX_PREEMPT = 1;
-  localparam int unsigned CLOSE_NS_W = 32;
+  localparam int unsigned TTC_W = 20;
 
-  logic [NUM_TC-1:0] gate_open;
-  logic [NUM_TC-1:0][CLOSE_NS_W-1:0] gate_close_ns;
+  logic [NUM_TC-1:0] gate_now;
+  logic [NUM_TC-1:0][TTC_W-1:0] close_now;
+  logic [NUM_TC-1:0] gate_ahead;
+  logic [NUM_TC-1:0][TTC_W-1:0] close_ahead;
+  tc_t [1:0] head_tc;
+  len_t [1:0] head_len;
+  logic [1:0][TTC_W-1:0] need_q;
+  logic [1:0] first_ok;
   logic [1:0] ctx_free;
   logic [1:0] frame_end;
   logic [1:0][BEAT_W-1:0] tdata;
@@ -70,10 +86,43 @@ module ct_tx_port
   logic [1:0] tvalid;
   logic [1:0] tready;
 
-  // no gate control list yet: every gate open, no close in reach, no hold
-  assign gate_open = '1;
-  assign gate_close_ns = '1;
-  assign hold_o = 1'b0;
+  ct_gcl_engine u_gcl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (now_i),
+      .time_step_i     (time_step_i),
+      .sched_cfg_i     (sched_cfg_i),
+      .ver_i           (ver_i),
+      .flip_i          (flip_i),
+      .commit_pending_i(commit_pending_i),
+      .commit_eff_i    (commit_eff_i),
+      .commit_cancel_i (commit_cancel_i),
+      .written_i       (gcl_written_i),
+      .rd_en_o         (gcl_rd_en_o),
+      .rd_bank_o       (gcl_rd_bank_o),
+      .rd_addr_o       (gcl_rd_addr_o),
+      .rd_data_i       (gcl_rd_data_i),
+      .gate_o          (gate_now),
+      .ttc_o           (close_now),
+      .gate_ahead_o    (gate_ahead),
+      .ttc_ahead_o     (close_ahead),
+      .hold_o          (hold_o)
+  );
+
+  // guard band of each context's head frame, checked again when its first beat is released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        need_q[ctx] <= TTC_W'(wire_ns(head_len[ctx], port_cfg_i.speed)) + TTC_W'(GUARD_MARGIN_NS);
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_first
+    assign first_ok[ctx] = gate_now[head_tc[ctx]] && (need_q[ctx] <= close_now[head_tc[ctx]]);
+  end
 
   ct_scheduler u_scheduler (
       .clk_i          (clk_i),
@@ -82,15 +131,16 @@ module ct_tx_port
       .tc_preempt_i   (port_cfg_i.tc_preempt),
       .speed_i        (port_cfg_i.speed),
       .qhead_i        (qhead_i),
-      .gate_open_i    (gate_open),
-      .gate_close_ns_i(gate_close_ns),
+      .gate_open_i    (gate_ahead),
+      .gate_close_ns_i(close_ahead),
       .ctx_free_i     (ctx_free),
       .frame_end_i    (frame_end),
       .deq_valid_o    (deq_valid_o),
       .deq_o          (deq_o),
       .deq_ready_i    (deq_ready_i),
       .rsp_valid_i    (rsp_valid_i),
-      .rsp_stream_i   (rsp_i.stream)
+      .rsp_stream_i   (rsp_i.stream),
+      .head_tc_o      (head_tc)
   );
 
   assign tready = {tx_p_tready_i, tx_e_tready_i};
@@ -120,6 +170,8 @@ module ct_tx_port
         .tlast_o        (tlast[ctx]),
         .tvalid_o       (tvalid[ctx]),
         .tready_i       (tready[ctx]),
+        .first_ok_i     (first_ok[ctx]),
+        .head_len_o     (head_len[ctx]),
         .frame_end_o    (frame_end[ctx]),
         .bytes_o        (tx_bytes_o[ctx])
     );

@@ -6,9 +6,10 @@ build=${1:-build/unit/tx}
 mode=${2:-quick}
 mkdir -p "$build"
 
-flags=(--binary --timing --timescale 1ns/1ps --assert -j 0 -O2 --x-assign unique --x-initial unique
+flags=(--binary --timing --timescale 1ns/1ps --assert -j 2 -O2 --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style +incdir+rtl -o tb)
 tests=(edits:1 random:1 random:2 priority:1 reset:1 latency:1 rate:1)
+gcl_tests=(commit:1 commit:2 late:1 unwritten:1 cancel:1 hold:1 hold:2 step:1)
 ports=(5)
 [ "$mode" = full ] && ports=(5 0)
 status=0
@@ -37,10 +38,26 @@ for seed in 1 2; do
     "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
 done
 
+obj="$build/gcl"
+if ! verilator "${flags[@]}" --top-module tb_gcl_engine --Mdir "$obj" \
+  rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_engine.sv dv/unit/tx/tb_gcl_engine.sv \
+  >"$obj.build.log" 2>&1; then
+  tail -n 20 "$obj.build.log"
+  echo "BUILD FAILED"
+  exit 2
+fi
+for entry in "${gcl_tests[@]}"; do
+  test=${entry%%:*}
+  seed=${entry##*:}
+  run_one "gcl $test seed $seed" "$obj/$test.$seed.log" \
+    "$obj/tb" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+done
+
 for port in "${ports[@]}"; do
   obj="$build/port$port"
   if ! verilator "${flags[@]}" --top-module tb_tx_port -GPORT="$port" --Mdir "$obj" \
-    rtl/ct_pkg.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv rtl/ct_tx_ctx.sv rtl/ct_tx_port.sv \
+    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_engine.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv \
+    rtl/ct_tx_ctx.sv rtl/ct_tx_port.sv \
     dv/unit/tx/tb_tx_port.sv >"$obj.build.log" 2>&1; then
     tail -n 20 "$obj.build.log"
     echo "BUILD FAILED"

@@ -13,7 +13,7 @@ module tb_scheduler;
   speed_e speed = SPEED_10G;
   qhead_t [NUM_TC-1:0] qhead = '0;
   logic [NUM_TC-1:0] gate_open = '0;
-  logic [NUM_TC-1:0][31:0] gate_close_ns = '0;
+  logic [NUM_TC-1:0][19:0] gate_close_ns = '0;
   logic [1:0] ctx_free = '0;
   logic [1:0] frame_end = '0;
   logic deq_valid;
@@ -52,18 +52,19 @@ module tb_scheduler;
     $display("ERROR %0d @%0t: %s", errors, $time, msg);
   endfunction
 
-  // transmission time in picoseconds: preamble, frame padded to 60 bytes, FCS
+  // time on the wire in picoseconds: frame padded to 60 bytes, FCS, preamble and the gap, plus
+  // the guard margin
   function automatic longint wire_ps(int length, speed_e rate);
     longint bytes;
     longint ps_per_byte;
-    bytes = ((length < 60) ? 60 : length) + 8 + 4;
+    bytes = ((length < 60) ? 60 : length) + 4 + 8 + 12;
     case (rate)
       SPEED_10G: ps_per_byte = 800;
       SPEED_2G5: ps_per_byte = 3200;
       SPEED_1G:  ps_per_byte = 8000;
       default:   ps_per_byte = 80000;
     endcase
-    return bytes * ps_per_byte;
+    return bytes * ps_per_byte + 16_000;
   endfunction
 
   function automatic int reference_pick(int stream, int blocked);
@@ -94,9 +95,9 @@ module tb_scheduler;
       case ($urandom_range(
           3
       ))
-        0: gate_close_ns[tc] = 32'((need + 999) / 1000);
-        1: gate_close_ns[tc] = 32'((need + 999) / 1000) - 1;
-        2: gate_close_ns[tc] = 32'((need / 1000) + $urandom_range(0, 40)) - 20;
+        0: gate_close_ns[tc] = 20'((need + 999) / 1000);
+        1: gate_close_ns[tc] = 20'((need + 999) / 1000) - 1;
+        2: gate_close_ns[tc] = 20'((need / 1000) + $urandom_range(0, 40)) - 20;
         default: gate_close_ns[tc] = '1;
       endcase
     end

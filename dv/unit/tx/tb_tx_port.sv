@@ -46,6 +46,19 @@ module tb_tx_port;
   logic ready = 1'b0;
   time_t now = '0;
   port_cfg_t port_cfg = '0;
+  logic time_step = 1'b0;
+  sched_cfg_t [1:0] sched_cfg = '0;
+  logic ver = 1'b0;
+  logic flip = 1'b0;
+  logic commit_pending = 1'b0;
+  time_t commit_eff = '0;
+  logic commit_cancel = 1'b0;
+  logic gcl_written = 1'b0;
+  logic gcl_rd_en;
+  logic gcl_rd_bank;
+  logic [GCL_AW-1:0] gcl_rd_addr;
+  gcl_entry_t gcl_rd_data;
+  gcl_entry_t gcl_ram[2][GCL_DEPTH];
 
   qhead_t [NUM_TC-1:0] qhead = '0;
   logic deq_valid;
@@ -78,6 +91,12 @@ module tb_tx_port;
 
   always #(CLK_HALF_NS) clk = !clk;
 
+  always_ff @(posedge clk) begin
+    if (gcl_rd_en) begin
+      gcl_rd_data <= gcl_ram[gcl_rd_bank][gcl_rd_addr];
+    end
+  end
+
   ct_tx_port #(
       .PORT(PORT)
   ) dut (
@@ -85,7 +104,19 @@ module tb_tx_port;
       .rst_ni         (rst_n),
       .ready_i        (ready),
       .now_i          (now),
+      .time_step_i    (time_step),
       .port_cfg_i     (port_cfg),
+      .sched_cfg_i    (sched_cfg),
+      .ver_i          (ver),
+      .flip_i         (flip),
+      .commit_pending_i(commit_pending),
+      .commit_eff_i   (commit_eff),
+      .commit_cancel_i(commit_cancel),
+      .gcl_written_i  (gcl_written),
+      .gcl_rd_en_o    (gcl_rd_en),
+      .gcl_rd_bank_o  (gcl_rd_bank),
+      .gcl_rd_addr_o  (gcl_rd_addr),
+      .gcl_rd_data_i  (gcl_rd_data),
       .qhead_i        (qhead),
       .deq_valid_o    (deq_valid),
       .deq_o          (deq),

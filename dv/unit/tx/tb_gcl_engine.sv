@@ -1,0 +1,595 @@
+module tb_gcl_engine;
+  import ct_pkg::*;
+
+  localparam int unsigned CLK_HALF_NS = 2;
+  localparam int unsigned TTC_W = 20;
+  localparam longint TTC_MAX = (1 << TTC_W) - 1;
+  localparam int unsigned WINDOW = 4;
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  typedef struct {
+    gcl_entry_t entries[GCL_DEPTH];
+    int len;
+    longint cycle;
+    longint ext;
+  } list_t;
+
+  typedef struct {
+    longint start;
+    longint stop;
+    logic [NUM_TC-1:0] gates;
+    bit hold;
+  } seg_t;
+
+  // design under test
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  time_t now = '0;
+  logic time_step;
+  sched_cfg_t [1:0] sched_cfg = '0;
+  logic ver = 1'b0;
+  logic flip = 1'b0;
+  logic pending = 1'b0;
+  time_t eff = '0;
+  logic cancel = 1'b0;
+  logic written = 1'b0;
+  logic rd_en;
+  logic rd_bank;
+  logic [GCL_AW-1:0] rd_addr;
+  gcl_entry_t rd_data;
+  logic [NUM_TC-1:0] gate;
+  logic [NUM_TC-1:0][TTC_W-1:0] ttc;
+  logic [NUM_TC-1:0] gate_ahead;
+  logic [NUM_TC-1:0][TTC_W-1:0] ttc_ahead;
+  logic hold;
+
+  gcl_entry_t ram[2][GCL_DEPTH];
+
+  always #(CLK_HALF_NS) clk = !clk;
+
+  ct_gcl_engine dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .now_i           (now),
+      .time_step_i     (time_step),
+      .sched_cfg_i     (sched_cfg),
+      .ver_i           (ver),
+      .flip_i          (flip),
+      .commit_pending_i(pending),
+      .commit_eff_i    (eff),
+      .commit_cancel_i (cancel),
+      .written_i       (written),
+      .rd_en_o         (rd_en),
+      .rd_bank_o       (rd_bank),
+      .rd_addr_o       (rd_addr),
+      .rd_data_i       (rd_data),
+      .gate_o          (gate),
+      .ttc_o           (ttc),
+      .gate_ahead_o    (gate_ahead),
+      .ttc_ahead_o     (ttc_ahead),
+      .hold_o          (hold)
+  );
+
+  // list memory with one cycle of read latency
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= ram[rd_bank][rd_addr];
+    end
+  end
+
+  // test state
+  string test_name;
+  int unsigned seed;
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+  longint now_hist[3];
+  int skip = 0;
+  bit checking = 1'b0;
+  longint fraction = 0;
+  seg_t timeline[$];
+  int hold_adv = 0;
+  int rel_adv = 0;
+  int cuts = 0;
+  int stretches = 0;
+  int holds_seen = 0;
+  int fits_checked = 0;
+
+  function automatic int urand(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // reference timeline, built from the list rules in absolute time
+  function automatic void emit(longint start, longint stop, logic [NUM_TC-1:0] gates, gcl_op_e op,
+                               bit first);
+    seg_t seg;
+    bit previous;
+    if (stop <= start) begin
+      return;
+    end
+    previous = (timeline.size() == 0 || first) ? 1'b0 : timeline[$].hold;
+    seg.start = start;
+    seg.stop = stop;
+    seg.gates = gates;
+    seg.hold = (op == GCL_SET_AND_HOLD) ? 1'b1 : (op == GCL_SET_AND_RELEASE) ? 1'b0 : previous;
+    timeline.push_back(seg);
+  endfunction
+
+  function automatic void emit_cycle(const ref list_t list, input longint start,
+                                     input longint length, ref bit first);
+    longint offset;
+    offset = 0;
+    for (int index = 0; index < list.len; index++) begin
+      longint stop;
+      if (offset >= length) begin
+        break;
+      end
+      stop = (index == list.len - 1) ? length : offset + longint'(list.entries[index].interval);
+      if (stop > length) begin
+        stop = length;
+      end
+      if (stop > offset) begin
+        emit(start + offset, start + stop, list.entries[index].gates, list.entries[index].op,
+             first);
+        first = 1'b0;
+      end
+      offset = stop;
+    end
+  endfunction
+
+  // a list from start to horizon, or up to a commit at switch_time where the new list takes over
+  function automatic void build(const ref list_t list, input longint base, input longint from,
+                                input longint horizon, input longint switch_time,
+                                input bit first_in);
+    longint start;
+    bit first;
+    first = first_in;
+    if (list.len == 0 || list.cycle == 0) begin
+      emit(from, (switch_time > 0) ? switch_time : horizon, '1, GCL_SET_GATES, 1'b1);
+      return;
+    end
+    start = base;
+    while (start < horizon && (switch_time <= 0 || start < switch_time)) begin
+      longint length;
+      length = list.cycle;
+      if (switch_time > 0 && switch_time <= start + list.cycle + list.ext) begin
+        length = switch_time - start;
+        if (switch_time > start + list.cycle) begin
+          stretches++;
+        end else begin
+          cuts++;
+        end
+      end
+      emit_cycle(list, start, length, first);
+      start += length;
+    end
+  endfunction
+
+  function automatic int find(longint at);
+    int low;
+    int high;
+    low  = 0;
+    high = timeline.size() - 1;
+    while (low <= high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (timeline[middle].stop <= at) begin
+        low = middle + 1;
+      end else if (timeline[middle].start > at) begin
+        high = middle - 1;
+      end else begin
+        return middle;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit hold_at(longint at);
+    int index;
+    index = find(at);
+    return (index < 0) ? 1'b0 : timeline[index].hold;
+  endfunction
+
+  function automatic longint close_of(int first, int tc);
+    longint value;
+    value = timeline[first].stop;
+    for (int index = first; index < first + WINDOW && index < timeline.size(); index++) begin
+      if (!timeline[index].gates[tc]) begin
+        break;
+      end
+      value = timeline[index].stop;
+    end
+    return value;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR %s cycle %0d now %0d: %s", test_name, cycle, now_hist[0], what);
+    end
+  endtask
+
+  // outputs after clock edge j + 1 describe now(j), and closes and hold are measured from now(j - 1)
+  task automatic check_outputs();
+    int index;
+    bit hold_h;
+    bit hold_r;
+    bit expect_hold;
+    index = find(now_hist[1]);
+    if (index < 0) begin
+      fail("no reference segment");
+      return;
+    end
+    checks++;
+    if (gate !== timeline[index].gates) begin
+      fail($sformatf("gates %b, expected %b", gate, timeline[index].gates));
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      longint expected;
+      expected = 0;
+      if (timeline[index].gates[tc]) begin
+        expected = close_of(index, tc) - now_hist[2];
+        if (expected > TTC_MAX) begin
+          expected = TTC_MAX;
+        end
+        if (expected < 0) begin
+          expected = 0;
+        end
+      end
+      if (longint'(ttc[tc]) != expected) begin
+        fail($sformatf("class %0d time to close %0d, expected %0d", tc, ttc[tc], expected));
+      end
+    end
+    hold_h = hold_at(now_hist[2] + hold_adv);
+    hold_r = hold_at(now_hist[2] + rel_adv);
+    expect_hold = (hold_adv >= rel_adv) ? (hold_h || hold_r) : (hold_h && hold_r);
+    if (hold !== expect_hold) begin
+      fail($sformatf("hold %b, expected %b (advances %0d %0d)", hold, expect_hold, hold_adv,
+                     rel_adv));
+      if (errors < 3) begin
+        for (int seg = (index > 2) ? index - 2 : 0; seg < index + 5 && seg < timeline.size(); seg++)
+        begin
+          $display("  segment %0d..%0d gates %b hold %b", timeline[seg].start - now_hist[2],
+                   timeline[seg].stop - now_hist[2], timeline[seg].gates, timeline[seg].hold);
+        end
+      end
+    end
+    if (hold) begin
+      holds_seen++;
+    end
+  endtask
+
+  // block time advances 3.125 ns a cycle on average, in steps of 3 and 4
+  longint jump_to = 0;
+  bit jump = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    fraction = fraction + 3125;
+    time_step <= jump;
+    if (jump) begin
+      now  <= time_t'(jump_to);
+      jump = 1'b0;
+    end else begin
+      now <= now + time_t'(fraction / 1000);
+    end
+    fraction = fraction % 1000;
+  end
+
+  always @(negedge clk) begin
+    now_hist[2] = now_hist[1];
+    now_hist[1] = now_hist[0];
+    now_hist[0] = longint'(now);
+    if (skip > 0) begin
+      skip--;
+    end else if (checking && rst_n) begin
+      check_outputs();
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until(longint at);
+    while (longint'(now) < at) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic list_t random_list(int max_len, int min_interval, int max_interval);
+    list_t list;
+    longint sum;
+    list.len = urand(1, max_len);
+    sum = 0;
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      list.entries[index] = '0;
+    end
+    for (int index = 0; index < list.len; index++) begin
+      list.entries[index].gates = NUM_TC'($urandom);
+      list.entries[index].op = gcl_op_e'($urandom % 4);
+      list.entries[index].interval = 32'(urand(min_interval, max_interval));
+      sum += longint'(list.entries[index].interval);
+    end
+    // the cycle is sometimes longer than the entries, so the last one is stretched, and
+    // sometimes shorter, so entries are cut
+    case ($urandom % 3)
+      0: list.cycle = sum;
+      1: list.cycle = sum + urand(min_interval, max_interval);
+      default: list.cycle = (sum > longint'(2 * min_interval)) ? sum - min_interval / 2 : sum;
+    endcase
+    list.ext = urand(0, 1) ? 0 : urand(min_interval, 2 * max_interval);
+    return list;
+  endfunction
+
+  function automatic sched_cfg_t cfg_of(const ref list_t list);
+    sched_cfg_t cfg;
+    cfg.gcl_len = GCL_LEN_W'(list.len);
+    cfg.cycle_time = 32'(list.cycle);
+    cfg.cycle_ext = 32'(list.ext);
+    cfg.hold_adv = HOLD_ADV_W'(hold_adv);
+    cfg.rel_adv = HOLD_ADV_W'(rel_adv);
+    return cfg;
+  endfunction
+
+  // stage a list in the admin bank and commit it at an effective time, as the commit engine
+  // and the table sync would
+  task automatic commit(const ref list_t list, input longint at, input bit write,
+                        input bit cancel_it, output longint cancel_time);
+    cancel_time = 0;
+    if (write) begin
+      for (int index = 0; index < GCL_DEPTH; index++) begin
+        ram[!ver][index] = list.entries[index];
+      end
+      sched_cfg[!ver] = cfg_of(list);
+      written <= 1'b1;
+    end
+    @(posedge clk);
+    eff <= time_t'(at);
+    pending <= 1'b1;
+    // the engine needs some cycles to see a new effective time and build past it
+    skip = 40;
+    if (cancel_it) begin
+      wait_cycles(urand(20, 200));
+      cancel <= 1'b1;
+      pending <= 1'b0;
+      @(posedge clk);
+      // sampled before this edge's update, so this is the time of the cancel cycle
+      cancel_time = longint'(now);
+      cancel <= 1'b0;
+      for (int index = 0; index < GCL_DEPTH; index++) begin
+        ram[!ver][index] = ram[ver][index];
+      end
+      sched_cfg[!ver] = sched_cfg[ver];
+      written <= 1'b0;
+      return;
+    end
+    while (longint'(now) < at) begin
+      @(posedge clk);
+    end
+    flip <= 1'b1;
+    @(posedge clk);
+    flip <= 1'b0;
+    pending <= 1'b0;
+    ver <= !ver;
+    wait_cycles(SETTLE_CYCLES);
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      ram[!ver][index] = ram[ver][index];
+    end
+    sched_cfg[!ver] = sched_cfg[ver];
+    written <= 1'b0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < GCL_DEPTH; index++) begin
+        ram[bank][index] = '0;
+      end
+    end
+    sched_cfg = '0;
+    ver <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+  endtask
+
+  // reference of the running list: what came before it, and the list from its start
+  seg_t prefix[$];
+  list_t current;
+  longint base;
+
+  function automatic void rebuild(longint switch_time);
+    timeline = prefix;
+    if (current.len == 0 || current.cycle == 0) begin
+      emit(base, (switch_time > 0) ? switch_time : 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES,
+           1'b1);
+    end else begin
+      build(current, base, base, base + 60 * (current.cycle + current.ext + 1) + 400_000,
+            switch_time, 1'b1);
+    end
+    if (switch_time > 0) begin
+      cut_at(switch_time);
+    end
+  endfunction
+
+  function automatic void start_list(const ref list_t list, input longint at);
+    prefix = timeline;
+    while (prefix.size() > 1 && prefix[0].stop <= longint'(now) - 20_000) begin
+      void'(prefix.pop_front());
+    end
+    current = list;
+    base = at;
+    rebuild(0);
+  endfunction
+
+  // a step or a cancel at time at: closed until the next boundary of the running list
+  function automatic void restart_at(longint at);
+    longint start;
+    cut_at(at);
+    if (current.len == 0 || current.cycle == 0) begin
+      start_list(current, at);
+      return;
+    end
+    start = next_boundary(base, longint'(current.cycle), at + GCL_RESTART_LEAD_NS);
+    emit(at, start, '0, GCL_SET_AND_RELEASE, 1'b1);
+    start_list(current, start);
+  endfunction
+
+  task automatic run_commits(int commits, bit late, bit unwritten_some, bit cancel_some);
+    list_t next;
+    longint at;
+    current.len = 0;
+    current.cycle = 0;
+    current.ext = 0;
+    base = 0;
+    prefix.delete();
+    rebuild(0);
+    checking = 1'b1;
+    for (int round = 0; round < commits; round++) begin
+      bit write;
+      bit cancel_it;
+      longint reach;
+      next = random_list(8, 200, 1500);
+      write = !(unwritten_some && round > 0 && urand(0, 2) == 0);
+      cancel_it = cancel_some && round > 0 && urand(0, 2) == 0;
+      if (late) begin
+        next.ext = 0;
+      end
+      reach = (current.len == 0) ? 4000 : 8 * (current.cycle + current.ext) + 12_000;
+      at = longint'(now) + (late ? 4000 + urand(0, 400) : reach + urand(0, 3000));
+      if (cancel_it) begin
+        longint cancel_time;
+        commit(next, at, 1'b1, 1'b1, cancel_time);
+        skip = 2;
+        rebuild(0);
+        restart_at(cancel_time);
+      end else if (write) begin
+        skip = 40;
+        rebuild(at);
+        start_list(next, at);
+        commit(next, at, 1'b1, 1'b0, at);
+      end else begin
+        // a commit that leaves the list unwritten changes nothing in its timeline
+        commit(next, at, 1'b0, 1'b0, at);
+      end
+      wait_cycles(urand(100, 3000));
+    end
+    wait_cycles(2000);
+    checking = 1'b0;
+  endtask
+
+  function automatic longint next_boundary(longint base, longint period, longint threshold);
+    longint remainder;
+    if (period == 0) begin
+      return threshold;
+    end
+    if (threshold >= base) begin
+      remainder = (threshold - base) % period;
+      return (remainder == 0) ? threshold : threshold + period - remainder;
+    end
+    return threshold + ((base - threshold) % period);
+  endfunction
+
+  function automatic void trim_before(longint at);
+    while (timeline.size() > 1 && timeline[0].stop <= at - 20_000) begin
+      void'(timeline.pop_front());
+    end
+  endfunction
+
+  function automatic void cut_at(longint at);
+    while (timeline.size() > 0 && timeline[$].start >= at) begin
+      void'(timeline.pop_back());
+    end
+    if (timeline.size() > 0 && timeline[$].stop > at) begin
+      timeline[$].stop = at;
+    end
+  endfunction
+
+  // time steps restart the running list at its next boundary after a closed gap
+  task automatic run_steps(int steps);
+    list_t list;
+    longint at;
+    current.len = 0;
+    current.cycle = 0;
+    base = 0;
+    prefix.delete();
+    list = random_list(6, 200, 1500);
+    at = longint'(now) + 6000;
+    skip = 40;
+    rebuild(at);
+    start_list(list, at);
+    checking = 1'b1;
+    commit(list, at, 1'b1, 1'b0, at);
+    for (int round = 0; round < steps; round++) begin
+      longint target;
+      wait_cycles(urand(500, 4000));
+      target = longint'(now) + (urand(0, 1) ? -longint'(urand(1000, 90_000))
+                                            : longint'(urand(100, 2_000_000)));
+      @(negedge clk);
+      jump_to = target;
+      jump = 1'b1;
+      @(posedge clk);
+      skip = 3;
+      timeline = prefix;
+      rebuild(0);
+      prefix.delete();
+      timeline.delete();
+      restart_at(target);
+      wait_cycles(urand(500, 4000));
+    end
+    wait_cycles(3000);
+    checking = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "commit";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    now = time_t'(64'd1_000_000_000) + time_t'($urandom % 100000);
+    reset_dut();
+    wait_cycles(10);
+    case (test_name)
+      "commit": run_commits(12, 1'b0, 1'b0, 1'b0);
+      "late": run_commits(12, 1'b1, 1'b0, 1'b0);
+      "unwritten": run_commits(12, 1'b0, 1'b1, 1'b0);
+      "cancel": run_commits(12, 1'b0, 1'b0, 1'b1);
+      "hold": begin
+        hold_adv = urand(0, 150);
+        rel_adv = urand(0, 150);
+        for (int bank = 0; bank < 2; bank++) begin
+          sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
+          sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+        end
+        run_commits(8, 1'b0, 1'b0, 1'b0);
+      end
+      "step": run_steps(8);
+      default: fail({"unknown test ", test_name});
+    endcase
+    if (checks < 1000) begin
+      fail($sformatf("only %0d checks", checks));
+    end
+    if (test_name == "commit" && (cuts + stretches) == 0) begin
+      fail("no cycle ended at an effective time");
+    end
+    if (errors == 0) begin
+      $display("PASS gcl %s seed %0d: %0d checks, %0d cut and %0d stretched cycles, %0d hold cycles",
+               test_name, seed, checks, cuts, stretches, holds_seen);
+    end else begin
+      $display("FAIL gcl %s seed %0d: %0d errors", test_name, seed, errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(CLK_HALF_NS * 2 * 64'd3_000_000);
+    $display("ERROR %s: watchdog", test_name);
+    $display("FAIL gcl %s seed %0d: watchdog", test_name, seed);
+    $finish;
+  end
+
+endmodule
