@@ -178,6 +178,33 @@
 #define CT_PORT_LIMIT_CELLS_MASK       0x00001fffu
 #define CT_PORT_LIMIT_RESET            1536u
 
+/* gate control list of the port, taken when the list starts */
+#define CT_PORT_GCL_LEN                0x18u
+#define CT_PORT_GCL_LEN_ENTRIES_SHIFT  0u
+#define CT_PORT_GCL_LEN_ENTRIES_MASK   0x000001ffu
+#define CT_PORT_GCL_LEN_RESET          0u
+
+#define CT_PORT_CYCLE_TIME             0x1cu
+#define CT_PORT_CYCLE_TIME_NS_SHIFT    0u
+#define CT_PORT_CYCLE_TIME_NS_MASK     0xffffffffu
+#define CT_PORT_CYCLE_TIME_RESET       0u
+
+#define CT_PORT_CYCLE_EXT              0x20u
+#define CT_PORT_CYCLE_EXT_NS_SHIFT     0u
+#define CT_PORT_CYCLE_EXT_NS_MASK      0xffffffffu
+#define CT_PORT_CYCLE_EXT_RESET        0u
+
+/* hold and release advances of hold_o */
+#define CT_PORT_HOLD_ADV               0x24u
+#define CT_PORT_HOLD_ADV_NS_SHIFT      0u
+#define CT_PORT_HOLD_ADV_NS_MASK       0x00000fffu
+#define CT_PORT_HOLD_ADV_RESET         0u
+
+#define CT_PORT_REL_ADV                0x28u
+#define CT_PORT_REL_ADV_NS_SHIFT       0u
+#define CT_PORT_REL_ADV_NS_MASK        0x00000fffu
+#define CT_PORT_REL_ADV_RESET          0u
+
 /* per-port counters, 32 bits, wrapping */
 #define CT_CNT_BASE                    0x2000u
 #define CT_CNT_ADDR(port, counter)     (CT_CNT_BASE + 0x80u * (port) + 4u * (counter))
@@ -258,6 +285,19 @@
 #define CT_VLAN_MEMBER_WIDTH           8u
 #define CT_VLAN_UNTAGGED_OFFSET        8u
 #define CT_VLAN_UNTAGGED_WIDTH         8u
+
+/* gate control list entry, index port * CT_GCL_DEPTH + entry */
+#define CT_GCL_DEPTH                   256u
+#define CT_GCL_INDEX(port, entry)      (CT_GCL_DEPTH * (port) + (entry))
+#define CT_GCL_INTERVAL_OFFSET         0u
+#define CT_GCL_INTERVAL_WIDTH          32u
+#define CT_GCL_GATES_OFFSET            32u
+#define CT_GCL_GATES_WIDTH             8u
+#define CT_GCL_OP_OFFSET               40u
+#define CT_GCL_OP_WIDTH                2u
+#define CT_GCL_SET_GATES               0u
+#define CT_GCL_SET_AND_HOLD            1u
+#define CT_GCL_SET_AND_RELEASE         2u
 
 /* per-stream configuration entry */
 #define CT_STREAM_MAX_SDU_OFFSET       0u

@@ -108,6 +108,12 @@ static void build(void) {
       add(base + CT_PORT_QUEUE_LIMIT, CT_PORT_QUEUE_LIMIT_RESET, CT_PORT_QUEUE_LIMIT_CELLS_MASK,
           access);
       add(base + CT_PORT_LIMIT, CT_PORT_LIMIT_RESET, CT_PORT_LIMIT_CELLS_MASK, access);
+      add(base + CT_PORT_GCL_LEN, CT_PORT_GCL_LEN_RESET, CT_PORT_GCL_LEN_ENTRIES_MASK, access);
+      add(base + CT_PORT_CYCLE_TIME, CT_PORT_CYCLE_TIME_RESET, CT_PORT_CYCLE_TIME_NS_MASK,
+          access);
+      add(base + CT_PORT_CYCLE_EXT, CT_PORT_CYCLE_EXT_RESET, CT_PORT_CYCLE_EXT_NS_MASK, access);
+      add(base + CT_PORT_HOLD_ADV, CT_PORT_HOLD_ADV_RESET, CT_PORT_HOLD_ADV_NS_MASK, access);
+      add(base + CT_PORT_REL_ADV, CT_PORT_REL_ADV_RESET, CT_PORT_REL_ADV_NS_MASK, access);
     }
     for (counter = 0; counter < CT_CNT_NUM; counter++) {
       add(CT_CNT_ADDR(port, counter), 0, 0xffffffffu, ACC_COUNTER);

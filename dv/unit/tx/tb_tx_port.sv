@@ -506,7 +506,8 @@ module tb_tx_port;
       fail($sformatf("class %0d sent to stream %0d against its preemption bit", tc, stream));
     end
     for (int h = tc + 1; h < NUM_TC; h++) begin
-      if (port_cfg.tc_preempt[h] == stream[0] && preempt_changed[h] + LOOK_BACK < cycle
+      if (!gates_active && port_cfg.tc_preempt[h] == stream[0]
+          && preempt_changed[h] + LOOK_BACK < cycle
           && view_valid_since[h] >= 0 && view_valid_since[h] + LOOK_BACK <= cycle
           && class_busy_last[h][1-stream] + LOOK_BACK + 1 < cycle
           && class_req_last[h] + LOOK_BACK < cycle) begin
@@ -527,6 +528,86 @@ module tb_tx_port;
     class_req_last[tc] = cycle;
   endtask
 
+  // scheduled traffic: reference timeline of the committed list, window of four segments
+  typedef struct {
+    longint start;
+    longint stop;
+    logic [NUM_TC-1:0] gates;
+  } seg_t;
+
+  seg_t timeline[$];
+  bit gates_active = 1'b0;
+  longint now_prev[3] = '{0, 0, 0};
+  int starts_checked = 0;
+  int openings_checked = 0;
+  longint started_at[NUM_TC];
+  logic [NUM_TC-1:0] watch_openings = '0;
+
+  function automatic int find_segment(longint at);
+    int low;
+    int high;
+    low  = 0;
+    high = timeline.size() - 1;
+    while (low <= high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (timeline[middle].stop <= at) low = middle + 1;
+      else if (timeline[middle].start > at) high = middle - 1;
+      else return middle;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit open_at(int tc, longint at);
+    int index;
+    index = find_segment(at);
+    return index >= 0 && timeline[index].gates[tc];
+  endfunction
+
+  function automatic longint close_from(int first, int tc);
+    longint value;
+    value = timeline[first].stop;
+    for (int index = first; index < first + 4 && index < timeline.size(); index++) begin
+      if (!timeline[index].gates[tc]) break;
+      value = timeline[index].stop;
+    end
+    return value;
+  endfunction
+
+  // wire time in ns: padded frame, FCS, preamble and gap at the port rate
+  function automatic longint wire_time(int length);
+    longint bytes;
+    longint ps;
+    bytes = ((length < 60) ? 60 : length) + 4 + 8 + 12;
+    case (port_cfg.speed)
+      SPEED_10G: ps = 800;
+      SPEED_2G5: ps = 3200;
+      SPEED_1G: ps = 8000;
+      default: ps = 80000;
+    endcase
+    return (bytes * ps + 999) / 1000;
+  endfunction
+
+  // a first beat valid in cycle m: gate open at now(m - 2) and the frame ends, with the
+  // 16 ns margin, before the close as seen from now(m - 3)
+  task automatic check_start(tx_frame f);
+    int index;
+    longint room;
+    if (!gates_active) return;
+    starts_checked++;
+    index = find_segment(now_prev[1]);
+    if (index < 0 || !timeline[index].gates[f.tc]) begin
+      fail($sformatf("class %0d frame %0d starts with its gate closed", f.tc, f.id));
+      return;
+    end
+    room = close_from(index, f.tc) - now_prev[2];
+    if (wire_time(f.wanted.size()) + 16 > room) begin
+      fail($sformatf("class %0d frame %0d of %0d bytes starts %0d ns before its close",
+                     f.tc, f.id, f.wanted.size(), room));
+    end
+    started_at[f.tc] = cycle;
+  endtask
+
   // one beat accepted on a stream
   task automatic take_beat(int s);
     int count;
@@ -537,6 +618,7 @@ module tb_tx_port;
       end
       rx_frame_now[s] = expect_q[s][0];
       rx_frame_now[s].first_beat = cycle;
+      check_start(rx_frame_now[s]);
       rx_bytes_now[s] = {};
       in_frame[s] = 1'b1;
       for (int i = 0; i < in_flight[rx_frame_now[s].tc].size(); i++) begin
@@ -646,7 +728,7 @@ module tb_tx_port;
         end
         pulse_expect[s] = -1;
       end
-      if (hold) fail("hold asserted");
+      if (hold && !gates_active) fail("hold asserted");
 
       // egress streams
       for (int s = 0; s < 2; s++) begin
@@ -654,6 +736,21 @@ module tb_tx_port;
         if (in_frame[s] && !tvalid[s]) fail($sformatf("stream %0d gap within a frame", s));
         if (tvalid[s] && tready[s]) take_beat(s);
       end
+
+      // a watched class whose gate opens must start a frame 2 cycles after the opening
+      if (gates_active) begin
+        for (int tc = 0; tc < NUM_TC; tc++) begin
+          if (watch_openings[tc] && open_at(tc, now_prev[1]) && !open_at(tc, now_prev[2])) begin
+            openings_checked++;
+            if (started_at[tc] != cycle) begin
+              fail($sformatf("class %0d did not start when its gate opened", tc));
+            end
+          end
+        end
+      end
+      now_prev[2] = now_prev[1];
+      now_prev[1] = now_prev[0];
+      now_prev[0] = longint'(now);
 
       // completions
       for (int ctx = 0; ctx < 2; ctx++) begin
@@ -1043,6 +1140,122 @@ module tb_tx_port;
     end
   endtask
 
+  // commit a list at an effective time, as the commit engine and the table sync would
+  task automatic commit_list(gcl_entry_t entries[$], longint cycle_time, longint at);
+    longint start;
+    longint offset;
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      gcl_ram[!ver][index] = (index < entries.size()) ? entries[index] : '0;
+    end
+    sched_cfg[!ver].gcl_len = GCL_LEN_W'(entries.size());
+    sched_cfg[!ver].cycle_time = 32'(cycle_time);
+    sched_cfg[!ver].cycle_ext = '0;
+
+    timeline = {};
+    timeline.push_back('{start: 0, stop: at, gates: '1});
+    start = at;
+    while (start < at + 40_000_000) begin
+      offset = 0;
+      foreach (entries[index]) begin
+        longint stop;
+        if (offset >= cycle_time) break;
+        stop = (index == entries.size() - 1) ? cycle_time : offset + longint'(entries[index].interval);
+        if (stop > cycle_time) stop = cycle_time;
+        if (stop > offset) timeline.push_back('{start: start + offset, stop: start + stop,
+                                                gates: entries[index].gates});
+        offset = stop;
+      end
+      start += cycle_time;
+    end
+
+    @(negedge clk);
+    gcl_written = 1'b1;
+    commit_eff = time_t'(at);
+    commit_pending = 1'b1;
+    gates_active = 1'b1;
+    while (longint'(now) < at) @(negedge clk);
+    flip = 1'b1;
+    @(negedge clk);
+    flip = 1'b0;
+    commit_pending = 1'b0;
+    ver = !ver;
+    repeat (4) @(negedge clk);
+    for (int index = 0; index < GCL_DEPTH; index++) gcl_ram[!ver][index] = gcl_ram[ver][index];
+    sched_cfg[!ver] = sched_cfg[ver];
+    gcl_written = 1'b0;
+  endtask
+
+  // random lists and random traffic: every start is checked against the gate and guard band
+  task automatic run_gates(int frames);
+    gcl_entry_t entries[$];
+    longint sum;
+    sum = 0;
+    for (int index = 0; index < $urandom_range(2, 6); index++) begin
+      gcl_entry_t entry;
+      entry.op = GCL_SET_GATES;
+      entry.gates = NUM_TC'($urandom);
+      entry.interval = 32'($urandom_range(1000, 30_000));
+      sum += longint'(entry.interval);
+      entries.push_back(entry);
+    end
+    // one long window open to every class, so that every frame fits somewhere
+    sum -= longint'(entries[entries.size()-1].interval);
+    entries[entries.size()-1].gates = '1;
+    entries[entries.size()-1].interval = 32'($urandom_range(20_000, 25_000));
+    sum += longint'(entries[entries.size()-1].interval);
+    mac_mode[0] = MAC_FULL;
+    mac_mode[1] = MAC_FULL;
+    set_preempt(8'($urandom));
+    wait_drained();
+    commit_list(entries, sum + $urandom_range(0, 2000), longint'(now) + 5000);
+    frames_target = frames_made + frames;
+    traffic_on = 1'b1;
+    while (frames_made < frames_target) @(negedge clk);
+    traffic_on = 1'b0;
+    wait_drained();
+    note = $sformatf("%s, %0d starts checked against their gates", note, starts_checked);
+  endtask
+
+  // two classes, one per stream, with windows that alternate: each opening starts a frame
+  task automatic run_openings(int windows);
+    gcl_entry_t entries[$];
+    longint sum;
+    longint stop_at;
+    fast_services = 1'b1;
+    deq_ready_percent = 100;
+    done_ready_percent = 100;
+    mac_mode[0] = MAC_FULL;
+    mac_mode[1] = MAC_FULL;
+    set_preempt(8'h02);
+    wait_drained();
+    entries = {};
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h80, interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_AND_HOLD, gates: 8'h00, interval: 32'($urandom_range(500, 2000))});
+    entries.push_back('{op: GCL_SET_AND_RELEASE, gates: 8'h02, interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h00, interval: 32'($urandom_range(500, 2000))});
+    sum = 0;
+    foreach (entries[index]) sum += longint'(entries[index].interval);
+    watch_openings = 8'h82;
+    commit_list(entries, sum, longint'(now) + 5000);
+    stop_at = longint'(now) + windows * sum;
+    frames_target = 1 << 30;
+    while (longint'(now) < stop_at) begin
+      for (int tc = 1; tc < NUM_TC; tc += 6) begin
+        if (class_q[tc].size() < 3) begin
+          tx_frame f;
+          f = make_frame($urandom_range(60, 200), 0, 1'b0, 1'b1, 1'b0, 1'b0, tc_t'(tc));
+          void'(enqueue(f));
+        end
+      end
+      @(negedge clk);
+    end
+    watch_openings = '0;
+    wait_drained();
+    note = $sformatf("%s, %0d gate openings each started a frame 2 cycles later", note,
+                     openings_checked);
+    if (openings_checked < windows) fail($sformatf("only %0d openings", openings_checked));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "edits";
@@ -1063,6 +1276,8 @@ module tb_tx_port;
         run_random(2000, 1'b1);
       end
       "latency": run_latency();
+      "gates": run_gates(1500);
+      "openings": run_openings(40);
       "rate": begin
         run_rate(64, RATE_LIMIT_64);
         run_rate(1518, RATE_LIMIT_1518);
