@@ -53,6 +53,19 @@ for entry in "${gcl_tests[@]}"; do
     "$obj/tb" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
 done
 
+obj="$build/gcl_tables"
+if ! verilator "${flags[@]}" --top-module tb_gcl_tables --Mdir "$obj" \
+  rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_gcl_tables.sv dv/unit/tx/tb_gcl_tables.sv \
+  >"$obj.build.log" 2>&1; then
+  tail -n 20 "$obj.build.log"
+  echo "BUILD FAILED"
+  exit 2
+fi
+for seed in 1 2; do
+  run_one "gcl tables seed $seed" "$obj/tables.$seed.log" \
+    "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+done
+
 for port in "${ports[@]}"; do
   obj="$build/port$port"
   if ! verilator "${flags[@]}" --top-module tb_tx_port -GPORT="$port" --Mdir "$obj" \
