@@ -147,6 +147,15 @@ module tb_ct_cfg;
     @(negedge clk);
   endtask
 
+  logic cancel_pulse;
+  sched_cfg_t [1:0][NUM_PORTS-1:0] sched_bank;
+  logic [NUM_PORTS-1:0] sched_written;
+  int unsigned cancels = 0;
+
+  always @(posedge clk) begin
+    if (cancel_pulse) cancels++;
+  end
+
   ct_cfg dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -172,6 +181,9 @@ module tb_ct_cfg;
       .flip_o         (flip),
       .commit_pending_o(),
       .commit_eff_o    (),
+      .commit_cancel_o (cancel_pulse),
+      .sched_cfg_bank_o(sched_bank),
+      .sched_written_o (sched_written),
       .latent_error_i  (1'b0),
       .ver_busy_i     (ver_busy),
       .sync_req_o     (sync_req),
@@ -931,10 +943,15 @@ module tb_ct_cfg;
     time_t effective;
     bit arm_error;
     int unsigned requests_before;
+    int unsigned cancels_before;
     requests_before = flips;
+    cancels_before = cancels;
     arm_commit(now + 64'd20_000, 32'd0, effective, arm_error);
     wait_cycles(50);
+    check(cancels == cancels_before, "no cancel pulse while armed");
     apb_write(COMMIT_CTRL, CANCEL);
+    wait_cycles(2);
+    check(cancels == cancels_before + 1, "one cancel pulse for a cancelled commit");
     expect_armed = 0;
     commit_locked_model = 0;
     apb_expect(COMMIT_STATUS, 32'h0);
@@ -951,7 +968,42 @@ module tb_ct_cfg;
     // cancel when idle is ignored
     apb_write(COMMIT_CTRL, CANCEL);
     check(flips == requests_before, "no flip after cancel");
+    check(cancels == cancels_before + 2, "no cancel pulse when idle");
     write_port(4, 5, 32'h321);
+  endtask
+
+  // list and hold registers: staged, written flags per port, taken at the flip
+  task automatic test_sched_regs();
+    time_t effective;
+    bit arm_error;
+    check(sched_written == '0, "no list written");
+    apb_write(port_addr(3, 7), 32'd123_456);
+    apb_write(port_addr(3, 6), 32'd300);
+    apb_write(port_addr(6, 9), 32'hffff_f234);
+    apb_write(port_addr(6, 10), 32'd77);
+    check(sched_written == 8'b0000_1000, "only the list registers mark a list written");
+    apb_expect(port_addr(3, 7), 32'd123_456);
+    apb_expect(port_addr(3, 6), 32'd300);
+    apb_expect(port_addr(6, 9), 32'h234);
+    apb_expect(port_addr(3, 7) + OPER, 32'd0);
+    check(sched_bank[!ver][3].cycle_time == 32'd123_456 && sched_bank[!ver][3].gcl_len == 9'd300,
+          "admin list registers");
+    check(sched_bank[ver][3].cycle_time == '0, "operational list registers before the flip");
+    arm_commit(now + 64'd30_000, 32'd0, effective, arm_error);
+    check(!arm_error, "list commit arms");
+    apb_write(port_addr(3, 8), 32'd5, 1'b1);
+    wait (flip);
+    @(posedge clk);
+    @(negedge clk);
+    check(sched_bank[ver][3].cycle_time == 32'd123_456 && sched_bank[ver][6].hold_adv == 12'h234
+          && sched_bank[ver][6].rel_adv == 12'd77, "list registers operational at the flip");
+    check(sched_written == 8'b0000_1000, "written flag held until the sync");
+    wait_commit_idle(1000);
+    commit_locked_model = 0;
+    check(sched_written == '0, "written flags cleared by the sync");
+    check(sched_bank[0] === sched_bank[1], "list register banks equal after the sync");
+    apb_expect(port_addr(3, 7) + OPER, 32'd123_456);
+    apb_write(IRQ_STATUS, '1);
   endtask
 
   task automatic test_commit_time_step();
@@ -1023,6 +1075,7 @@ module tb_ct_cfg;
     test_commit_past(12);
     test_commit_error();
     test_commit_cancel();
+    test_sched_regs();
     test_commit_time_step();
     test_commit_table_busy();
     check(sync_requests == flips, "one sync per flip");

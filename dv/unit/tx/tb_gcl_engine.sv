@@ -542,6 +542,24 @@ module tb_gcl_engine;
     checking = 1'b0;
   endtask
 
+  // steps while no list runs: every gate stays open throughout
+  task automatic run_idle_steps(int steps);
+    timeline.delete();
+    emit(0, 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES, 1'b1);
+    checking = 1'b1;
+    for (int round = 0; round < steps; round++) begin
+      wait_cycles(urand(20, 400));
+      @(negedge clk);
+      jump_to = longint'(now) + (urand(0, 1) ? -longint'(urand(1000, 90_000))
+                                             : longint'(urand(100, 2_000_000)));
+      jump = 1'b1;
+      @(posedge clk);
+      skip = 1;
+    end
+    wait_cycles(200);
+    checking = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "commit";
@@ -568,6 +586,7 @@ module tb_gcl_engine;
         run_commits(8, 1'b0, 1'b0, 1'b0);
       end
       "step": run_steps(8);
+      "idle_step": run_idle_steps(40);
       default: fail({"unknown test ", test_name});
     endcase
     if (checks < 1000) begin
