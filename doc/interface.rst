@@ -724,7 +724,7 @@ Commit of a list
 
 A port's list is written in a staging when TBL_GCL WRITE reaches any entry of the port, or
 when the admin PORT_GCL_LEN, PORT_CYCLE_TIME or PORT_CYCLE_EXT of the port is written. The
-written flags are cleared when the sync of the next commit ends. A commit restarts only
+written flags are cleared when the sync of the next commit starts. A commit restarts only
 the written lists. An unwritten list keeps running across the flip with its own entries,
 cycle start and remaining time, as if no commit had taken place.
 
@@ -749,10 +749,9 @@ The segments of the new list follow ``T`` on the timeline, so the guard band tre
 a close for every class that the new list's first segment does not open, and a class open
 on both sides of ``T`` is not closed there. While the engine joins the new list, which takes
 up to 40 cycles after the effective time becomes known, ``T`` can count as a close for every
-class. At ``T`` the hold state is that of the new
-list's first segment, and the advanced edges of ``hold_o`` are taken on the joined
-timeline. A new list with length 0 or cycle time 0 opens every gate with hold state 0 from
-``T``.
+class. At ``T`` the hold state is that of the new list's first segment, and the advanced
+edges of ``hold_o`` are taken on the joined timeline. A new list with length 0 or cycle
+time 0 opens every gate with hold state 0 from ``T``.
 
 A CANCEL of an armed commit restarts every written list as on a time step (see below),
 because its engine may already have joined the new list behind the effective time.
@@ -765,7 +764,10 @@ new start is the first time ``P + n * C``, for any integer ``n``, at or after ``
 ns at the step, with ``P`` and ``C`` of the running list. From the step to that time every
 gate of the port is closed and the hold state is 0. A commit pending across a step keeps
 its effective time, and if it falls before the restart, the closed gap ends there and the
-new list starts at the effective time.
+new list starts at the effective time. If the step takes the block time to or past the
+effective time, or the effective time passes while the restart is computed (up to 72
+cycles after the step), the commit flips and each written list restarts as above with the
+new list, its cycle time and ``P`` equal to the effective time.
 
 Registers
 ---------

@@ -311,7 +311,6 @@ module ct_gcl_engine
       end
       G_READ: gen_d = G_DATA;
       G_DATA: begin
-        seg_d.valid = 1'b1;
         seg_d.gates = entry.gates;
         unique case (entry.op)
           GCL_SET_AND_HOLD: seg_d.hold = 1'b1;
@@ -497,7 +496,6 @@ module ct_gcl_engine
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(phase_start),
-      .abort_i(1'b0),
       .now_i  (now_i),
       .base_i (base_d),
       .cycle_i(cycle_d),

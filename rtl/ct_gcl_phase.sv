@@ -7,7 +7,6 @@ module ct_gcl_phase
     input logic rst_ni,
 
     input logic         start_i,
-    input logic         abort_i,
     input time_t        now_i,
     input time_t        base_i,
     input logic  [31:0] cycle_i,
@@ -76,8 +75,6 @@ module ct_gcl_phase
         base_q  <= base_i;
         cycle_q <= cycle_i;
         state_q <= ST_THRESHOLD;
-      end else if (abort_i) begin
-        state_q <= ST_IDLE;
       end else begin
         unique case (state_q)
           ST_IDLE: ;
