@@ -601,8 +601,9 @@ With ``C`` and ``E`` the bucket contents left by the previous frame at time ``t0
 ``dt = t - t0`` and ``CBS = cbs * 2^20``, ``EBS = ebs * 2^20``, a frame is metered as
 follows. All values are exact integers.
 
-1. Refill. If ``dt`` is 2\ :sup:`32` ns or more, both buckets are full: ``C' = CBS``,
-   ``E' = EBS``. Otherwise ``S = C + cir * dt``, ``C' = min(S, CBS)``,
+1. Refill. ``dt`` is taken modulo 2\ :sup:`64`, so a frame after a backward time step
+   sees a very large ``dt``. If ``dt`` is 2\ :sup:`32` ns or more, both buckets are full:
+   ``C' = CBS``, ``E' = EBS``. Otherwise ``S = C + cir * dt``, ``C' = min(S, CBS)``,
    ``O = max(S - CBS, 0)`` and ``E' = min(E + eir * dt + (coupling ? O : 0), EBS)``.
 2. Color. The frame's input color is yellow if ``color_aware`` is set and the frame's
    DEI is 1, and green otherwise. DEI is that of the outer tag as received, 0 for an

@@ -131,7 +131,6 @@ module ct_switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic psfp_ev_valid;
   psfp_ev_t psfp_ev;
-  logic meter_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic latent_error;
 
@@ -162,6 +161,7 @@ module ct_switch
   logic buf_init_done;
   logic cls_init_done;
   logic stats_init_done;
+  logic psfp_init_done;
 
   // egress
   logic [NUM_PORTS-1:0] tx_express_ev;
@@ -188,7 +188,8 @@ module ct_switch
       .valid_o   (time_valid)
   );
 
-  assign init_done = buf_init_done && cls_init_done && stats_init_done && time_valid;
+  assign init_done = buf_init_done && cls_init_done && stats_init_done && psfp_init_done
+                   && time_valid;
   assign ver_busy  = dec_ver_busy | rx_ver_busy[0] | rx_ver_busy[1] | rx_ver_busy[2]
                    | rx_ver_busy[3] | rx_ver_busy[4] | rx_ver_busy[5] | rx_ver_busy[6]
                    | rx_ver_busy[7];
@@ -264,19 +265,6 @@ module ct_switch
       .rsp_o      (tgt_rsp[TGT_SCHED]),
       .sync_req_i (sync_req),
       .sync_done_o(tgt_sync_done[TGT_SCHED])
-  );
-
-  // stream gates and meters: not built
-  ct_tbl_stub u_psfp_tables (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .req_valid_i(tgt_req_valid[TGT_PSFP]),
-      .req_i      (tbl_req),
-      .req_ready_o(tgt_req_ready[TGT_PSFP]),
-      .rsp_valid_o(tgt_rsp_valid[TGT_PSFP]),
-      .rsp_o      (tgt_rsp[TGT_PSFP]),
-      .sync_req_i (sync_req),
-      .sync_done_o(tgt_sync_done[TGT_PSFP])
   );
 
   // per-stream counters: not built
@@ -376,21 +364,34 @@ module ct_switch
       .init_done_o       (cls_init_done)
   );
 
-  // meters: not built, every frame is green
-  assign meter_res = '0;
-  assign meter_unused = ^{meter_advance, meter_req_valid, meter_req};
-
   // recovery: not built
   assign latent_error = 1'b0;
 
-  ct_stream_gates u_stream_gates (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .now_i        (now),
-      .query_valid_i(gate_query_valid),
-      .query_gate_i (gate_query_gate),
-      .query_time_i (gate_query_time),
-      .state_o      (gate_state)
+  ct_psfp u_psfp (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .now_i            (now),
+      .ver_i            (oper_ver),
+      .flip_i           (commit_flip),
+      .commit_pending_i (commit_pending),
+      .commit_eff_i     (commit_eff),
+      .time_step_i      (time_step),
+      .query_valid_i    (gate_query_valid),
+      .query_gate_i     (gate_query_gate),
+      .query_time_i     (gate_query_time),
+      .state_o          (gate_state),
+      .meter_advance_i  (meter_advance),
+      .meter_req_valid_i(meter_req_valid),
+      .meter_req_i      (meter_req),
+      .meter_res_o      (meter_res),
+      .tbl_req_valid_i  (tgt_req_valid[TGT_PSFP]),
+      .tbl_req_i        (tbl_req),
+      .tbl_req_ready_o  (tgt_req_ready[TGT_PSFP]),
+      .tbl_rsp_valid_o  (tgt_rsp_valid[TGT_PSFP]),
+      .tbl_rsp_o        (tgt_rsp[TGT_PSFP]),
+      .sync_req_i       (sync_req),
+      .sync_done_o      (tgt_sync_done[TGT_PSFP]),
+      .init_done_o      (psfp_init_done)
   );
 
   ct_decide u_decide (

@@ -151,7 +151,8 @@ static const struct named counters[] = {
     E(CT_CNT_, DROP_SDU),         E(CT_CNT_, DROP_GATE_CLOSED), E(CT_CNT_, DROP_METER_RED),
     E(CT_CNT_, DROP_SEQ_DISCARD), E(CT_CNT_, TX_ENQUEUED),     E(CT_CNT_, DROP_QUEUE_FULL),
     E(CT_CNT_, DROP_OVERRUN),     E(CT_CNT_, TX_EXPRESS),      E(CT_CNT_, TX_PREEMPT),
-    E(CT_CNT_, TX_BYTES),         E(CT_CNT_, LEARN_FAIL)};
+    E(CT_CNT_, TX_BYTES),         E(CT_CNT_, LEARN_FAIL),      E(CT_CNT_, RX_BYTES_HI),
+    E(CT_CNT_, TX_BYTES_HI)};
 static const struct named speeds[] = {E(CT_SPEED_, 10G), E(CT_SPEED_, 1G), E(CT_SPEED_, 100M),
                                       E(CT_SPEED_, 2G5)};
 static const struct named methods[] = {E(CT_SID_METHOD_, IP), E(CT_SID_METHOD_, DEST),
