@@ -551,23 +551,31 @@ starts at ``C`` decides, at ``C``, how it ends:
 
 A gate with no running list switches from its old fixed state to the new one at ``E``.
 
+A CANCEL (see `Commit`_) leaves every gate on its old list. A written gate whose old
+cycle had already been given its end at ``E`` when the commit was cancelled ends that
+cycle at ``E`` and starts a new cycle of its old list there, so either outcome can be seen
+for a cancel that comes after the decision point of the cycle holding ``E``.
+
 A time step (see `Time`_) restarts every running list. From the first cycle in which the
 step is seen until the restart, the gate shows the state it had when the step was seen.
 The restart is a new cycle at the first boundary ``E0 + N * cycle_time`` (``N`` any
 integer, ``E0`` the effective time that started the list) at or after ``Ts + 65,536``,
 where ``Ts`` is the block time of the first cycle with the stepped time. Gates without a
-running list are not affected.
+running list are not affected, and neither are the gates written in the staging of a
+commit that is armed at the step or whose flip happened less than 3,200 ns before it. A
+new step during the restart, which takes up to 60 us, begins it again, and the gates keep
+the state held from the first step.
 
 Gate evaluation
 ~~~~~~~~~~~~~~~
 
 The lookup stage evaluates the gate of a stream with ``gate_en`` once the stream is
 known, at the frame's first-byte time (the block time of the cycle its first beat was
-accepted). The gate engine serves the 256 gates round robin, one every two cycles, and
-keeps for each gate the two most recent transitions and the next one. The state returned
-is exact when both of these hold:
+accepted). The gate engine serves the 256 gates round robin, one every four cycles
+(3,200 ns a round), and keeps for each gate its last transition, the state before it and
+its next transition. The state returned is exact when both of these hold:
 
-* Every interval of the running lists is at least 10,000 ns. This includes the last
+* Every interval of the running lists is at least 12,000 ns. This includes the last
   entry of a cycle up to the cycle's end, a cycle shortened by a cut, and the time from
   ``E`` to the first boundary of the new list.
 * The lookup of the frame starts within 8,192 ns of its first byte. This always holds
@@ -575,7 +583,7 @@ is exact when both of these hold:
   (7,680 ns) for the keys, which leaves 512 ns for the wait in the lookup stage.
 
 Below these limits the schedule itself is still followed, but a transition that comes
-less than 10,000 ns after the previous one can be reported late, and a frame looked up
+less than 12,000 ns after the previous one can be reported late, and a frame looked up
 more than 8,192 ns after its first byte can be given the state of an earlier entry of its
 gate. No other state is ever reported.
 

@@ -407,6 +407,8 @@ module tb_psfp;
     if (rsp.status != TST_BAD_OP) fail("table of another unit");
   endtask
 
+  `include "tb_psfp_gates.svh"
+
   initial begin
     int unsigned seed;
     string test;
@@ -416,6 +418,18 @@ module tb_psfp;
     foreach (meters[m]) meters[m] = '{committed: 0, excess: 0, stamp: 0, mark: 0, fresh: 1};
     foreach (params[b, m]) params[b][m] = '0;
     foreach (staged[m]) staged[m] = 0;
+    foreach (gate_admin[g]) begin
+      gate_admin[g] = '0;
+      gate_oper[g] = '0;
+      gate_staged[g] = 0;
+      segments[g].push_back(fixed_segment(0, '0));
+    end
+    foreach (pool_admin[i]) begin
+      pool_admin[i] = '0;
+      pool_oper[i] = '0;
+    end
+    gate_pipe[0].valid = 0;
+    gate_pipe[1].valid = 0;
     expect_valid = '{0, 0};
 
     repeat (3) @(negedge clk);
@@ -430,14 +444,20 @@ module tb_psfp;
       test_meter_commit();
       test_meter_table();
       test_meter_random(6000);
+    end else if (test == "gate") begin
+      test_gates();
+      test_gate_move();
+      test_gate_table();
+      test_gate_step();
     end else begin
       fail($sformatf("unknown test %s", test));
     end
     repeat (10) @(negedge clk);
 
-    if ((errors == 0) && (checks > 0)) begin
-      $display("PASS psfp %s seed %0d: %0d checks, %0d green, %0d yellow, %0d red", test, seed,
-               checks, green_count, yellow_count, red_count);
+    if ((errors == 0) && (checks > 0) && ((test != "gate") || (gate_checks > 1000))) begin
+      $display("PASS psfp %s seed %0d: %0d meter checks (%0d green, %0d yellow, %0d red), %0d gate checks (%0d open, %0d closed)",
+               test, seed, checks, green_count, yellow_count, red_count, gate_checks,
+               gate_open_seen, gate_closed_seen);
     end else begin
       $display("FAIL psfp %s seed %0d: %0d errors", test, seed, errors);
     end

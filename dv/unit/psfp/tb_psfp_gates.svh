@@ -1,0 +1,384 @@
+  // reference gate schedule, written from the specification: each gate is a chain of
+  // segments, a list or a fixed state from its base next_base the next segment takes over
+  localparam time_t NEVER_NS = '1;
+  localparam time_t LAG_NS = 8000;
+
+  typedef struct {
+    time_t            base;
+    time_t            known;
+    gate_entry_t      gate;
+    gate_list_entry_t list[$];
+  } segment_t;
+
+  gate_entry_t gate_admin[NUM_GATES];
+  gate_list_entry_t pool_admin[GATE_POOL];
+  gate_entry_t gate_oper[NUM_GATES];
+  gate_list_entry_t pool_oper[GATE_POOL];
+  bit gate_staged[NUM_GATES];
+  segment_t segments[NUM_GATES][$];
+  time_t step_time = 0;
+  int gate_checks = 0;
+  int gate_open_seen = 0;
+  int gate_closed_seen = 0;
+
+  function automatic bit list_runs(input gate_entry_t gate);
+    return (gate.count != 0) && (gate.cycle_time != 0);
+  endfunction
+
+  // state of one segment at t, and the start of the entry in force then
+  function automatic gate_state_t segment_state(input segment_t seg, input time_t at,
+                                                input time_t next_base, input time_t next_known,
+                                                output time_t since);
+    time_t cycle_start, normal_end, cycle_end, limit, entry_start, entry_end;
+    since = seg.base;
+    if (!list_runs(seg.gate)) return seg.gate.state;
+    cycle_start = seg.base;
+    forever begin
+      normal_end = cycle_start + time_t'(seg.gate.cycle_time);
+      cycle_end = normal_end;
+      if (next_base != NEVER_NS) begin
+        if ((next_known <= cycle_start)
+            && (next_base <= normal_end + time_t'(seg.gate.cycle_ext))) cycle_end = next_base;
+        else if (next_base < normal_end) cycle_end = next_base;
+      end
+      limit = (cycle_end < normal_end) ? cycle_end : normal_end;
+      if (at < cycle_end) begin
+        entry_start = cycle_start;
+        for (int k = 0; k < int'(seg.gate.count); k++) begin
+          entry_end = entry_start + time_t'(seg.list[k].interval);
+          since = entry_start;
+          if ((k == int'(seg.gate.count) - 1) || (entry_end >= limit) || (at < entry_end)) begin
+            return seg.list[k].state;
+          end
+          entry_start = entry_end;
+        end
+      end
+      cycle_start = cycle_end;
+    end
+  endfunction
+
+  function automatic gate_state_t model_gate(input int unsigned gate, input time_t at,
+                                             output time_t since);
+    int last;
+    last = segments[gate].size() - 1;
+    for (int n = last; n >= 0; n--) begin
+      if ((at >= segments[gate][n].base) || (n == 0)) begin
+        if (n == last) begin
+          return segment_state(segments[gate][n], at, NEVER_NS, NEVER_NS, since);
+        end
+        return segment_state(segments[gate][n], at, segments[gate][n+1].base,
+                             segments[gate][n+1].known, since);
+      end
+    end
+    since = 0;
+    return '0;
+  endfunction
+
+  function automatic segment_t fixed_segment(input time_t base, input gate_state_t state);
+    segment_t seg;
+    seg.base = base;
+    seg.known = 0;
+    seg.gate = '0;
+    seg.gate.state = state;
+    seg.list.delete();
+    return seg;
+  endfunction
+
+  function automatic segment_t make_segment(input int unsigned gate, input time_t base,
+                                            input time_t known, input bit admin);
+    segment_t seg;
+    seg.base = base;
+    seg.known = known;
+    seg.gate = admin ? gate_admin[gate] : gate_oper[gate];
+    seg.list.delete();
+    for (int k = 0; k < int'(seg.gate.count); k++) begin
+      seg.list.push_back(admin ? pool_admin[(int'(seg.gate.start) + k) % GATE_POOL]
+                               : pool_oper[(int'(seg.gate.start) + k) % GATE_POOL]);
+    end
+    return seg;
+  endfunction
+
+  // queries: the expected state goes down a two-stage pipe beside the design's
+  typedef struct {
+    bit          valid;
+    gate_state_t state;
+    int unsigned gate;
+    time_t       at;
+  } gate_expect_t;
+
+  gate_expect_t gate_pipe[2];
+  bit gate_queries_on = 0;
+  bit gate_manual = 0;
+  int unsigned gate_pick_max = 0;
+
+  always @(posedge clk) begin
+    time_t since;
+    if (gate_pipe[1].valid) begin
+      gate_checks++;
+      if (gate_state !== gate_pipe[1].state) begin
+        fail($sformatf("gate %0d at %0d: state %b, expected %b", gate_pipe[1].gate,
+                       gate_pipe[1].at, gate_state, gate_pipe[1].state));
+      end
+      if (gate_state.open) gate_open_seen++;
+      else gate_closed_seen++;
+    end
+    gate_pipe[1] = gate_pipe[0];
+    gate_pipe[0].valid = query_valid;
+    if (query_valid) begin
+      gate_pipe[0].gate = query_gate;
+      gate_pipe[0].at = query_time;
+      gate_pipe[0].state = model_gate(query_gate, query_time, since);
+    end
+  end
+
+  // one query every few cycles, mostly a few nanoseconds around the latest transition
+  always @(negedge clk) begin
+    time_t since, at, low;
+    int unsigned gate;
+    if (!gate_manual) query_valid = 1'b0;
+    if (!gate_manual && gate_queries_on && ($urandom_range(2) == 0)) begin
+      gate = $urandom_range(gate_pick_max);
+      low = (now > LAG_NS) ? now - LAG_NS : 0;
+      if (low < step_time) low = step_time;
+      void'(model_gate(gate, now, since));
+      if ((since >= low) && (since <= now) && ($urandom_range(1) == 0)) begin
+        at = since + time_t'($urandom_range(6)) - 3;
+      end else begin
+        at = low + time_t'($urandom_range(int'(now - low)));
+      end
+      if (at > now) at = now;
+      if (at < low) at = low;
+      query_valid = 1'b1;
+      query_gate = gate_t'(gate);
+      query_time = at;
+    end
+  end
+
+  task automatic write_gate(input int unsigned gate, input gate_entry_t entry);
+    tbl_rsp_t rsp;
+    tbl_cmd(TBL_GATE, TOP_WRITE, 1'b0, gate, tbl_data_t'(entry), rsp);
+    if (rsp.status != TST_OK) fail($sformatf("gate write %0d status %0d", gate, rsp.status));
+    gate_admin[gate] = entry;
+    gate_staged[gate] = 1;
+  endtask
+
+  task automatic write_pool(input int unsigned index, input gate_list_entry_t entry);
+    tbl_rsp_t rsp;
+    tbl_cmd(TBL_GATE_LIST, TOP_WRITE, 1'b0, index, tbl_data_t'(entry), rsp);
+    if (rsp.status != TST_OK) fail($sformatf("list write %0d status %0d", index, rsp.status));
+    pool_admin[index] = entry;
+  endtask
+
+  function automatic gate_state_t gs(input bit open, input bit ipv_valid, input int ipv);
+    return '{open: open, ipv_valid: ipv_valid, ipv: pcp_t'(ipv)};
+  endfunction
+
+  // a list from random intervals of at least the specification's minimum
+  task automatic write_random_list(input int unsigned gate, input int unsigned start,
+                                   input int unsigned count, input int unsigned min_ns,
+                                   input bit long_cycle);
+    int unsigned sum;
+    int unsigned interval;
+    gate_entry_t entry;
+    sum = 0;
+    for (int k = 0; k < int'(count); k++) begin
+      interval = $urandom_range(min_ns, min_ns + 20000);
+      sum += interval;
+      write_pool((start + k) % GATE_POOL, '{interval: interval,
+                                           state: gs($urandom_range(1), $urandom_range(1),
+                                                     $urandom_range(7))});
+    end
+    entry = '0;
+    entry.start = 10'(start);
+    entry.count = 10'(count);
+    // a cut last entry keeps at least the minimum
+    entry.cycle_time = long_cycle ? sum + $urandom_range(min_ns, 3 * min_ns) :
+        sum - $urandom_range(0, interval - min_ns);
+    entry.cycle_ext = $urandom_range(0, 40000);
+    entry.state = gs($urandom_range(1), 0, 0);
+    write_gate(gate, entry);
+  endtask
+
+  // an effective time that leaves every written gate's last old entry the minimum long
+  function automatic time_t pick_eff(input time_t low, input int unsigned spread);
+    time_t eff, since;
+    bit good;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      eff = low + time_t'($urandom_range(spread));
+      good = 1;
+      for (int g = 0; g < NUM_GATES; g++) begin
+        if (gate_staged[g]) begin
+          void'(model_gate(g, eff - 1, since));
+          if ((eff - since < 12500) && (since != 0)) good = 0;
+        end
+      end
+      if (good) return eff;
+    end
+    fail("no effective time found");
+    return eff;
+  endfunction
+
+  // commit the staging at eff; the effective time is known from now on
+  task automatic gate_commit(input time_t eff);
+    time_t known;
+    @(negedge clk);
+    commit_eff = eff;
+    commit_pending = 1'b1;
+    known = now;
+    for (int g = 0; g < NUM_GATES; g++) begin
+      if (gate_staged[g]) segments[g].push_back(make_segment(g, eff, known, 1));
+    end
+    while (now < eff) @(negedge clk);
+    flip = 1'b1;
+    @(negedge clk);
+    flip = 1'b0;
+    commit_pending = 1'b0;
+    ver = !ver;
+    for (int g = 0; g < NUM_GATES; g++) begin
+      gate_oper[g] = gate_admin[g];
+      gate_staged[g] = 0;
+    end
+    for (int i = 0; i < GATE_POOL; i++) pool_oper[i] = pool_admin[i];
+    repeat (4) @(negedge clk);
+    sync_req = 1'b1;
+    @(negedge clk);
+    sync_req = 1'b0;
+    while (!sync_done) @(negedge clk);
+    for (int m = 0; m < NUM_METERS; m++) params[!ver][m] = params[ver][m];
+  endtask
+
+  task automatic run_for(input time_t span);
+    time_t next_base;
+    next_base = now + span;
+    while (now < next_base) @(negedge clk);
+  endtask
+
+  // gates 0 to 3 get lists, 4 a fixed open state; then new lists at later commits
+  task automatic test_gates();
+    time_t eff;
+    gate_pick_max = 5;
+    write_random_list(0, 0, 4, 12000, 0);
+    write_random_list(1, 10, 1, 12000, 1);
+    write_random_list(2, 1020, 6, 12000, 1);
+    write_random_list(3, 40, 3, 15000, 0);
+    write_gate(4, '{cycle_ext: '0, cycle_time: '0, count: '0, start: '0, state: gs(1, 1, 5)});
+    gate_queries_on = 1;
+    gate_commit(now + 5000);
+    run_for(400000);
+
+    // stretch: armed well last_before the cycle holding the effective time
+    write_random_list(0, 100, 3, 12000, 0);
+    write_random_list(2, 200, 2, 14000, 1);
+    gate_pick_max = 6;
+    write_gate(5, '{cycle_ext: '0, cycle_time: 32'd50000, count: 10'd2, start: 10'd0,
+                    state: gs(0, 0, 0)});
+    eff = pick_eff(now + 150000, 20000);
+    gate_commit(eff);
+    run_for(300000);
+
+    // armed late, just past the commit lead: the cycle holding it is cut
+    for (int round = 0; round < 6; round++) begin
+      write_random_list(round % 4, 300 + 20 * round, 1 + round % 4, 12000, round % 2);
+      write_gate(4, '{cycle_ext: '0, cycle_time: '0, count: '0, start: '0,
+                      state: gs(round % 2, 0, 0)});
+      gate_commit(pick_eff(now + 4100, 30000));
+      run_for(150000 + $urandom_range(100000));
+    end
+    gate_queries_on = 0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // a stream moves from gate 6 to gate 7 in the commit that gives gate 7 a new schedule;
+  // frames last_before the flip ask gate 6, frames after it gate 7, right around the effective time
+  task automatic test_gate_move();
+    time_t eff, since;
+    int unsigned asked;
+    write_gate(6, '{cycle_ext: '0, cycle_time: 32'd40000, count: 10'd2, start: 10'd500,
+                    state: gs(0, 0, 0)});
+    write_pool(500, '{interval: 32'd20000, state: gs(1, 1, 2)});
+    write_pool(501, '{interval: 32'd20000, state: gs(0, 0, 0)});
+    write_gate(7, '{cycle_ext: '0, cycle_time: '0, count: '0, start: '0, state: gs(0, 0, 0)});
+    gate_commit(now + 5000);
+    run_for(100000);
+    write_pool(600, '{interval: 32'd15000, state: gs(1, 1, 6)});
+    write_pool(601, '{interval: 32'd15000, state: gs(0, 0, 0)});
+    write_gate(7, '{cycle_ext: '0, cycle_time: 32'd30000, count: 10'd2, start: 10'd600,
+                    state: gs(0, 0, 0)});
+    eff = now + 20000;
+    gate_manual = 1;
+    fork
+      gate_commit(eff);
+      begin
+        asked = 0;
+        while (now < eff + 20000) begin
+          @(negedge clk);
+          if (now >= eff - 4000) begin
+            query_valid = 1'b1;
+            query_time = now - time_t'($urandom_range(8));
+            query_gate = (query_time < eff) ? gate_t'(6) : gate_t'(7);
+            asked++;
+          end
+        end
+        @(negedge clk);
+        query_valid = 1'b0;
+      end
+    join
+    gate_manual = 0;
+    if (model_gate(7, eff, since) != gs(1, 1, 6)) fail("moved stream model");
+  endtask
+
+  // a time step holds every running list and restarts it on its own grid
+  task automatic test_gate_step();
+    time_t since;
+    gate_state_t held[NUM_GATES];
+    time_t last_before;
+    gate_pick_max = 6;
+    gate_queries_on = 1;
+    run_for(50000);
+    gate_queries_on = 0;
+    @(negedge clk);
+    last_before = now;
+    now_step = 3 + 5_000_000;
+    @(negedge clk);
+    now_step = 3;
+    time_step = 1'b1;
+    step_time = now;
+    for (int g = 0; g <= 6; g++) begin
+      held[g] = model_gate(g, last_before, since);
+      if (list_runs(segments[g][$].gate)) begin
+        segment_t seg;
+        time_t span, boundary;
+        longint unsigned rem;
+        seg = segments[g][$];
+        span = step_time + 65536 - seg.base;
+        rem = span % time_t'(seg.gate.cycle_time);
+        boundary = step_time + 65536 + ((rem == 0) ? 0 : time_t'(seg.gate.cycle_time) - rem);
+        segments[g].push_back(fixed_segment(step_time, held[g]));
+        seg.base = boundary;
+        seg.known = 0;
+        segments[g].push_back(seg);
+      end
+    end
+    @(negedge clk);
+    time_step = 1'b0;
+    gate_queries_on = 1;
+    run_for(400000);
+    gate_queries_on = 0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic test_gate_table();
+    tbl_rsp_t rsp;
+    tbl_cmd(TBL_GATE, TOP_READ, 1'b1, 6, '0, rsp);
+    if ((rsp.status != TST_OK) || (gate_entry_t'(rsp.data[$bits(gate_entry_t)-1:0]) !=
+                                   gate_oper[6])) fail("gate operational read");
+    tbl_cmd(TBL_GATE_LIST, TOP_READ, 1'b0, 601, '0, rsp);
+    if (gate_list_entry_t'(rsp.data[$bits(gate_list_entry_t)-1:0]) != pool_admin[601])
+      fail("list admin read");
+    tbl_cmd(TBL_GATE, TOP_READ, 1'b0, 256, '0, rsp);
+    if (rsp.status != TST_BAD_INDEX) fail("gate index beyond the table");
+    tbl_cmd(TBL_GATE_LIST, TOP_READ, 1'b0, 1024, '0, rsp);
+    if (rsp.status != TST_BAD_INDEX) fail("list index beyond the table");
+    tbl_cmd(TBL_GATE, TOP_DELETE, 1'b0, 1, '0, rsp);
+    if (rsp.status != TST_BAD_OP) fail("gate delete");
+  endtask
