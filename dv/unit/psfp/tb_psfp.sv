@@ -447,6 +447,7 @@ module tb_psfp;
     end else if (test == "gate") begin
       test_gates();
       test_gate_move();
+      test_gate_stretch();
       test_gate_table();
       test_gate_step();
     end else begin

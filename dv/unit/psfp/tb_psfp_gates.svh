@@ -327,12 +327,43 @@
     if (model_gate(7, eff, since) != gs(1, 1, 6)) fail("moved stream model");
   endtask
 
+  // gate 8 runs two 20 us entries in a 40 us cycle with a 30 us extension; a commit armed
+  // before a cycle starts stretches that cycle to the effective time, one armed after it cuts
+  task automatic test_gate_stretch();
+    time_t boundary, eff;
+    segment_t seg;
+    gate_pick_max = 8;
+    write_pool(700, '{interval: 32'd20000, state: gs(1, 0, 0)});
+    write_pool(701, '{interval: 32'd20000, state: gs(0, 1, 4)});
+    write_gate(8, '{cycle_ext: 32'd30000, cycle_time: 32'd40000, count: 10'd2, start: 10'd700,
+                    state: gs(0, 0, 0)});
+    gate_queries_on = 1;
+    gate_commit(now + 5000);
+    run_for(100000);
+    for (int round = 0; round < 4; round++) begin
+      write_pool(710 + 2 * round, '{interval: 32'd20000, state: gs(1, 1, round)});
+      write_pool(711 + 2 * round, '{interval: 32'd20000, state: gs(0, 0, round)});
+      write_gate(8, '{cycle_ext: 32'd30000, cycle_time: 32'd40000, count: 10'd2,
+                      start: 10'(710 + 2 * round), state: gs(0, 0, 0)});
+      seg = segments[8][$];
+      boundary = seg.base + ((now - seg.base) / 40000 + 1) * 40000;
+      // even rounds: the end of the next cycle, so the cycle before it is stretched
+      if (round % 2 == 0) boundary += time_t'(seg.gate.cycle_time);
+      eff = boundary + 15000;
+      if (eff < now + 4100) eff += time_t'(seg.gate.cycle_time);
+      gate_commit(eff);
+      run_for(120000);
+    end
+    gate_queries_on = 0;
+    repeat (4) @(negedge clk);
+  endtask
+
   // a time step holds every running list and restarts it on its own grid
   task automatic test_gate_step();
     time_t since;
     gate_state_t held[NUM_GATES];
     time_t last_before;
-    gate_pick_max = 6;
+    gate_pick_max = 8;
     gate_queries_on = 1;
     run_for(50000);
     gate_queries_on = 0;
@@ -343,7 +374,7 @@
     now_step = 3;
     time_step = 1'b1;
     step_time = now;
-    for (int g = 0; g <= 6; g++) begin
+    for (int g = 0; g <= 8; g++) begin
       held[g] = model_gate(g, last_before, since);
       if (list_runs(segments[g][$].gate)) begin
         segment_t seg;
