@@ -27,6 +27,17 @@ module ct_stats
     input len_t [NUM_PORTS-1:0][1:0] tx_bytes_i,
     input logic [NUM_PORTS-1:0]      learn_fail_i,
 
+    input logic     psfp_ev_valid_i,
+    input psfp_ev_t psfp_ev_i,
+
+    input  logic     tbl_req_valid_i,
+    input  tbl_req_t tbl_req_i,
+    output logic     tbl_req_ready_o,
+    output logic     tbl_rsp_valid_o,
+    output tbl_rsp_t tbl_rsp_o,
+    input  logic     sync_req_i,
+    output logic     sync_done_o,
+
     input  logic                        rd_en_i,
     input  logic [PORT_W+CNT_IDX_W-1:0] rd_addr_i,
     output cnt_t                        rd_data_o,
@@ -36,6 +47,9 @@ module ct_stats
   // a drop counter can see the ingress, decision and queue sources in one cycle
   localparam int unsigned EVENT_INC_W = 2;
   localparam int unsigned BYTE_INC_W = LEN_W + 1;
+  localparam int unsigned BYTE_CNT_W = 64;
+  localparam int unsigned RX_SIDE = 0;
+  localparam int unsigned TX_SIDE = 1;
 
   typedef logic [NUM_PORT_CNT-1:0] cnt_mask_t;
 
@@ -67,8 +81,10 @@ module ct_stats
   logic [NUM_PORTS-1:0][BYTE_INC_W-1:0] tx_byte_inc_d;
   logic [NUM_PORTS-1:0][BYTE_INC_W-1:0] tx_byte_inc_q;
   cnt_t [NUM_PORTS-1:0][NUM_PORT_CNT-1:0] count_q;
+  logic [NUM_PORTS-1:0][1:0][BYTE_CNT_W-1:0] bytes_q;
+  cnt_t [NUM_PORTS-1:0][1:0] high_q;
   cnt_t rd_data_q;
-  logic init_done_q;
+  logic stream_init_done;
 
   // event decode
   always_comb begin
@@ -113,21 +129,20 @@ module ct_stats
     end
   end
 
-  // accumulate
+  // accumulate; the byte counters are 64 bits and the others 32
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      bytes_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int index = 0; index < NUM_PORT_CNT; index++) begin
-          if (index == 32'(CNT_RX_BYTES)) begin
-            count_q[port][index] <= count_q[port][index] + CNT_W'(rx_byte_inc_q[port]);
-          end else if (index == 32'(CNT_TX_BYTES)) begin
-            count_q[port][index] <= count_q[port][index] + CNT_W'(tx_byte_inc_q[port]);
-          end else begin
+          if (!(port_cnt_e'(index) inside {CNT_RX_BYTES, CNT_TX_BYTES, CNT_RX_BYTES_HI, CNT_TX_BYTES_HI})) begin
             count_q[port][index] <= count_q[port][index] + CNT_W'(event_inc_q[port][index]);
           end
         end
+        bytes_q[port][RX_SIDE] <= bytes_q[port][RX_SIDE] + BYTE_CNT_W'(rx_byte_inc_q[port]);
+        bytes_q[port][TX_SIDE] <= bytes_q[port][TX_SIDE] + BYTE_CNT_W'(tx_byte_inc_q[port]);
       end
     end
   end
@@ -139,26 +154,47 @@ module ct_stats
   assign rd_port  = rd_addr_i[CNT_IDX_W+:PORT_W];
   assign rd_index = rd_addr_i[CNT_IDX_W-1:0];
 
+  // a low-word read of a byte counter latches its high word of the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= '0;
+      high_q <= '0;
     end else if (rd_en_i) begin
-      rd_data_q <= (32'(rd_index) < NUM_PORT_CNT) ? count_q[rd_port][rd_index] : '0;
+      unique case (rd_index)
+        CNT_RX_BYTES: begin
+          rd_data_q <= bytes_q[rd_port][RX_SIDE][CNT_W-1:0];
+          high_q[rd_port][RX_SIDE] <= bytes_q[rd_port][RX_SIDE][BYTE_CNT_W-1:CNT_W];
+        end
+        CNT_TX_BYTES: begin
+          rd_data_q <= bytes_q[rd_port][TX_SIDE][CNT_W-1:0];
+          high_q[rd_port][TX_SIDE] <= bytes_q[rd_port][TX_SIDE][BYTE_CNT_W-1:CNT_W];
+        end
+        CNT_RX_BYTES_HI: rd_data_q <= high_q[rd_port][RX_SIDE];
+        CNT_TX_BYTES_HI: rd_data_q <= high_q[rd_port][TX_SIDE];
+        default: rd_data_q <= (32'(rd_index) < NUM_PORT_CNT) ? count_q[rd_port][rd_index] : '0;
+      endcase
     end
   end
 
   assign rd_data_o = rd_data_q;
 
-  // counters are flops cleared by reset, so no sweep is needed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
-  end
+  // per-stream filter counters
+  ct_stats_stream u_stream (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ev_valid_i     (psfp_ev_valid_i),
+      .ev_i           (psfp_ev_i),
+      .tbl_req_valid_i(tbl_req_valid_i),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_req_ready_o(tbl_req_ready_o),
+      .tbl_rsp_valid_o(tbl_rsp_valid_o),
+      .tbl_rsp_o      (tbl_rsp_o),
+      .sync_req_i     (sync_req_i),
+      .sync_done_o    (sync_done_o),
+      .init_done_o    (stream_init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = stream_init_done;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     `CT_ASSERT(a_rx_drop_reason,

@@ -27,6 +27,7 @@ rtl/ct_scheduler.sv
 rtl/ct_tx_edit.sv
 rtl/ct_tx_ctx.sv
 rtl/ct_tx_port.sv
+rtl/ct_stats_stream.sv
 rtl/ct_stats.sv
 rtl/ct_commit.sv
 rtl/ct_cfg_table.sv

@@ -127,11 +127,8 @@ module ct_switch
   logic meter_req_valid;
   meter_req_t meter_req;
   meter_res_t meter_res;
-  // per-stream counters and recovery are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic psfp_ev_valid;
   psfp_ev_t psfp_ev;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic latent_error;
 
   // queues and buffer
@@ -265,19 +262,6 @@ module ct_switch
       .rsp_o      (tgt_rsp[TGT_SCHED]),
       .sync_req_i (sync_req),
       .sync_done_o(tgt_sync_done[TGT_SCHED])
-  );
-
-  // per-stream counters: not built
-  ct_tbl_stub u_stats_tables (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .req_valid_i(tgt_req_valid[TGT_STATS]),
-      .req_i      (tbl_req),
-      .req_ready_o(tgt_req_ready[TGT_STATS]),
-      .rsp_valid_o(tgt_rsp_valid[TGT_STATS]),
-      .rsp_o      (tgt_rsp[TGT_STATS]),
-      .sync_req_i (sync_req),
-      .sync_done_o(tgt_sync_done[TGT_STATS])
   );
 
   // sequence recovery: not built
@@ -530,6 +514,15 @@ module ct_switch
       .tx_preempt_i    (tx_preempt_ev),
       .tx_bytes_i      (tx_bytes),
       .learn_fail_i    (learn_fail),
+      .psfp_ev_valid_i (psfp_ev_valid),
+      .psfp_ev_i       (psfp_ev),
+      .tbl_req_valid_i (tgt_req_valid[TGT_STATS]),
+      .tbl_req_i       (tbl_req),
+      .tbl_req_ready_o (tgt_req_ready[TGT_STATS]),
+      .tbl_rsp_valid_o (tgt_rsp_valid[TGT_STATS]),
+      .tbl_rsp_o       (tgt_rsp[TGT_STATS]),
+      .sync_req_i      (sync_req),
+      .sync_done_o     (tgt_sync_done[TGT_STATS]),
       .rd_en_i         (cnt_rd_en),
       .rd_addr_i       (cnt_rd_addr),
       .rd_data_o       (cnt_rd_data),

@@ -13,6 +13,9 @@ module tb_ct_stats;
   localparam int unsigned TX_PREEMPT = 17;
   localparam int unsigned TX_BYTES = 18;
   localparam int unsigned LEARN_FAIL = 19;
+  localparam int unsigned RX_BYTES_HI = 20;
+  localparam int unsigned TX_BYTES_HI = 21;
+  localparam int unsigned EVENT_STREAMS = 6;
 
   function automatic int unsigned reason_counter(input drop_reason_e reason);
     case (reason)
@@ -56,6 +59,15 @@ module tb_ct_stats;
   logic [PORT_W+CNT_IDX_W-1:0] rd_addr = '0;
   cnt_t rd_data;
   logic init_done;
+  logic psfp_valid = 1'b0;
+  psfp_ev_t psfp = '0;
+  logic tbl_req_valid = 1'b0;
+  tbl_req_t tbl_req = '0;
+  logic tbl_req_ready;
+  logic tbl_rsp_valid;
+  tbl_rsp_t tbl_rsp;
+  logic sync_req = 1'b0;
+  logic sync_done;
 
   always #5 clk = !clk;
 
@@ -81,6 +93,15 @@ module tb_ct_stats;
       .tx_preempt_i    (tx_preempt),
       .tx_bytes_i      (tx_bytes),
       .learn_fail_i    (learn_fail),
+      .psfp_ev_valid_i (psfp_valid),
+      .psfp_ev_i       (psfp),
+      .tbl_req_valid_i (tbl_req_valid),
+      .tbl_req_i       (tbl_req),
+      .tbl_req_ready_o (tbl_req_ready),
+      .tbl_rsp_valid_o (tbl_rsp_valid),
+      .tbl_rsp_o       (tbl_rsp),
+      .sync_req_i      (sync_req),
+      .sync_done_o     (sync_done),
       .rd_en_i         (rd_en),
       .rd_addr_i       (rd_addr),
       .rd_data_o       (rd_data),
@@ -94,9 +115,45 @@ module tb_ct_stats;
     end
   endtask
 
-  // reference counters, updated with the events of each cycle
+  // reference counters, updated with the events of each cycle; the byte counters are 64 bits
   cnt_t model[NUM_PORTS][NUM_PORT_CNT];
+  logic [63:0] model_bytes[NUM_PORTS][2];
+  cnt_t model_high[NUM_PORTS][2];
   int unsigned collisions = 0;
+
+  // per-stream counters in the order of stream_cnt_t from its low end
+  typedef cnt_t stream_model_t[6];
+  stream_model_t model_stream[NUM_STREAMS];
+  int unsigned stream_reads = 0;
+  int unsigned stream_events = 0;
+
+  function automatic stream_t event_stream();
+    int unsigned pick;
+    pick = $urandom_range(9);
+    if (pick < 7) return stream_t'($urandom_range(EVENT_STREAMS - 1));
+    if (pick == 7) return stream_t'(NUM_STREAMS - 1);
+    return stream_t'($urandom);
+  endfunction
+
+  // one stream filter outcome, with the decision order's exclusions
+  task automatic drive_stream_event(input int unsigned density);
+    int unsigned outcome;
+    psfp_valid = ($urandom_range(99) < density);
+    outcome = $urandom_range(4);
+    psfp.stream = event_stream();
+    psfp.sdu_fail = (outcome == 1);
+    psfp.gate_fail = (outcome == 2);
+    psfp.meter_red = (outcome == 3);
+    if (psfp_valid) begin
+      stream_events++;
+      model_stream[psfp.stream][0]++;
+      if (psfp.sdu_fail) model_stream[psfp.stream][4]++;
+      else model_stream[psfp.stream][3]++;
+      if (!psfp.sdu_fail && !psfp.gate_fail) model_stream[psfp.stream][1]++;
+      if (psfp.gate_fail) model_stream[psfp.stream][2]++;
+      if (psfp.meter_red) model_stream[psfp.stream][5]++;
+    end
+  endtask
 
   task automatic drive_events(input int unsigned density, input bit collide);
     drop_reason_e ingress[] = '{DROP_ABORTED, DROP_MAC_ERROR, DROP_LENGTH, DROP_NO_BUFFER};
@@ -147,18 +204,19 @@ module tb_ct_stats;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (rx_frame[port]) begin
         model[port][RX_FRAMES]++;
-        model[port][RX_BYTES] += cnt_t'(rx_bytes[port]);
+        model_bytes[port][0] += 64'(rx_bytes[port]);
       end
       if (rx_drop_valid[port]) model[port][reason_counter(rx_drop_reason[port])]++;
       if (enq_ev[port]) model[port][TX_ENQUEUED]++;
       if (qdrop_valid[port]) model[port][reason_counter(qdrop_reason[port])]++;
       if (tx_express[port]) model[port][TX_EXPRESS]++;
       if (tx_preempt[port]) model[port][TX_PREEMPT]++;
-      model[port][TX_BYTES] += cnt_t'(tx_bytes[port][0]) + cnt_t'(tx_bytes[port][1]);
+      model_bytes[port][1] += 64'(tx_bytes[port][0]) + 64'(tx_bytes[port][1]);
       if (learn_fail[port]) model[port][LEARN_FAIL]++;
     end
     if (dec_drop_valid) model[dec_drop.port][reason_counter(dec_drop.reason)]++;
     if (dec_pass_valid) model[dec_pass_port][RX_PASSED]++;
+    drive_stream_event(density);
   endtask
 
   task automatic idle_events();
@@ -173,6 +231,7 @@ module tb_ct_stats;
     learn_fail = '0;
     dec_drop_valid = 1'b0;
     dec_pass_valid = 1'b0;
+    psfp_valid = 1'b0;
   endtask
 
   task automatic read_counter(input int unsigned port, input int unsigned index,
@@ -186,18 +245,80 @@ module tb_ct_stats;
     value   = rd_data;
   endtask
 
-  task automatic check_all();
+  // a low-word read latches the high word, which the high index then returns
+  function automatic cnt_t expected(input int unsigned port, input int unsigned index);
+    case (index)
+      RX_BYTES: return model_bytes[port][0][31:0];
+      TX_BYTES: return model_bytes[port][1][31:0];
+      RX_BYTES_HI: return model_high[port][0];
+      TX_BYTES_HI: return model_high[port][1];
+      default: return model[port][index];
+    endcase
+  endfunction
+
+  task automatic read_expect(input int unsigned port, input int unsigned index);
     cnt_t value;
+    read_counter(port, index, value);
+    if (value !== expected(port, index)) begin
+      $error("counter port %0d index %0d = %0d, expected %0d", port, index, value,
+             expected(port, index));
+      errors++;
+    end
+    if (index == RX_BYTES) model_high[port][0] = model_bytes[port][0][63:32];
+    if (index == TX_BYTES) model_high[port][1] = model_bytes[port][1][63:32];
+  endtask
+
+  task automatic check_all();
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < NUM_PORT_CNT; index++) begin
-        read_counter(port, index, value);
-        if (value !== model[port][index]) begin
-          $error("counter port %0d index %0d = %0d, expected %0d", port, index, value,
-                 model[port][index]);
-          errors++;
-        end
+        read_expect(port, index);
       end
     end
+  endtask
+
+  // TBL_STREAM_CNT: one command at a time; the response comes from one cycle between the
+  // accept and the response, so each counter lies between the two model snapshots
+  task automatic stream_read(input int unsigned index, input bit at_rest);
+    stream_model_t low, high;
+    stream_cnt_t got;
+    @(negedge clk);
+    while (!tbl_req_ready) @(negedge clk);
+    tbl_req = '{tbl: TBL_STREAM_CNT, op: TOP_READ, view: 1'($urandom),
+                index: TBL_INDEX_W'(index), data: '0};
+    tbl_req_valid = 1'b1;
+    low = (index < NUM_STREAMS) ? model_stream[index] : '{default: 0};
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    while (!tbl_rsp_valid) @(negedge clk);
+    if (index >= NUM_STREAMS) begin
+      check(tbl_rsp.status == TST_BAD_INDEX, "stream counter index beyond the table");
+      return;
+    end
+    high = model_stream[index];
+    got = stream_cnt_t'(tbl_rsp.data[$bits(stream_cnt_t)-1:0]);
+    stream_reads++;
+    check(tbl_rsp.status == TST_OK, "stream counter read status");
+    check(tbl_rsp.index == TBL_INDEX_W'(index), "stream counter read index");
+    check(got.matching == got.passing_sdu + got.not_passing_sdu, "matching is a sum");
+    check(got.passing_sdu == got.passing + got.not_passing, "passing SDU is a sum");
+    check((got.matching >= low[0]) && (got.matching <= high[0]), "matching in range");
+    check((got.passing >= low[1]) && (got.passing <= high[1]), "passing in range");
+    check((got.not_passing >= low[2]) && (got.not_passing <= high[2]), "not passing in range");
+    check((got.passing_sdu >= low[3]) && (got.passing_sdu <= high[3]), "passing SDU in range");
+    check((got.not_passing_sdu >= low[4]) && (got.not_passing_sdu <= high[4]),
+          "not passing SDU in range");
+    check((got.red >= low[5]) && (got.red <= high[5]), "red in range");
+    if (at_rest) begin
+      check({got.red, got.not_passing_sdu, got.passing_sdu, got.not_passing, got.passing,
+             got.matching} == {high[5], high[4], high[3], high[2], high[1], high[0]},
+            $sformatf("stream %0d counters at rest", index));
+    end
+  endtask
+
+  task automatic check_streams();
+    for (int stream = 0; stream < int'(EVENT_STREAMS); stream++) stream_read(stream, 1);
+    stream_read(NUM_STREAMS - 1, 1);
+    stream_read($urandom_range(NUM_STREAMS - 1), 1);
   endtask
 
   initial begin
@@ -211,7 +332,10 @@ module tb_ct_stats;
       for (int index = 0; index < NUM_PORT_CNT; index++) begin
         model[port][index] = '0;
       end
+      model_bytes[port] = '{0, 0};
+      model_high[port] = '{0, 0};
     end
+    foreach (model_stream[stream]) model_stream[stream] = '{default: 0};
 
     #1 rst_n = 1'b0;
     #20;
@@ -219,41 +343,70 @@ module tb_ct_stats;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    check(init_done === 1'b1, "init done right after reset");
+    check(init_done === 1'b0, "init done waits for the stream counter sweep");
+    repeat (NUM_STREAMS) @(negedge clk);
+    check(init_done === 1'b1, "init done after the stream counter sweep");
     check_all();
+    check_streams();
 
-    // bursts of simultaneous events, then an exact check at rest
+    // bursts of simultaneous events, then an exact check at rest; stream counter reads run
+    // beside the odd bursts and meet events every cycle at full density
     for (int burst = 0; burst < BURSTS; burst++) begin
       int unsigned density;
+      int unsigned cycles;
       density = (burst % 4 == 0) ? 100 : $urandom_range(90, 5);
-      repeat ($urandom_range(
-          200, 20
-      )) begin
-        @(negedge clk);
-        drive_events(density, $urandom_range(7) == 0);
-      end
+      cycles = $urandom_range(200, 20);
+      fork
+        begin
+          repeat (cycles) begin
+            @(negedge clk);
+            drive_events(density, $urandom_range(7) == 0);
+          end
+          @(negedge clk);
+          idle_events();
+        end
+        if (burst % 2 == 1) begin
+          repeat ($urandom_range(3, 1)) stream_read(event_stream(), 0);
+        end
+      join
       @(negedge clk);
       idle_events();
       if (burst % 8 == 7) begin
         check_all();
+        check_streams();
       end
     end
     check_all();
+    check_streams();
+    stream_read(NUM_STREAMS, 1);
     check(collisions > 0, "collisions driven");
+    check(stream_events > 1000, "stream events driven");
 
-    // wrap: a byte counter preloaded near the top
-    dut.count_q[3][RX_BYTES] = 32'hffff_fff0;
-    model[3][RX_BYTES] = 32'hffff_fff0;
+    // carry into the high word: a byte counter preloaded near the top of its low word
+    dut.bytes_q[3][0] = 64'h0000_0001_ffff_fff0;
+    model_bytes[3][0] = 64'h0000_0001_ffff_fff0;
+    dut.bytes_q[6][1] = 64'hffff_ffff_ffff_ff00;
+    model_bytes[6][1] = 64'hffff_ffff_ffff_ff00;
+    read_expect(3, RX_BYTES);
     @(negedge clk);
     rx_frame[3] = 1'b1;
     rx_bytes[3] = 12'd100;
+    tx_bytes[6][1] = 12'd300;
     model[3][RX_FRAMES]++;
-    model[3][RX_BYTES] += 32'd100;
+    model_bytes[3][0] += 64'd100;
+    model_bytes[6][1] += 64'd300;
     @(negedge clk);
     idle_events();
     repeat (3) @(negedge clk);
-    read_counter(3, RX_BYTES, value);
-    check(value == 32'd84, "byte counter wraps");
+    // the high word read still returns the value latched before the carry
+    read_expect(3, RX_BYTES_HI);
+    check(model_high[3][0] == 32'd1, "high word latched before the carry");
+    read_expect(3, RX_BYTES);
+    read_expect(3, RX_BYTES_HI);
+    check(model_high[3][0] == 32'd2, "high word after the carry");
+    read_expect(6, TX_BYTES);
+    read_expect(6, TX_BYTES_HI);
+    check(model_bytes[6][1] == 64'd44, "64-bit byte counter wraps");
 
     // read data holds without a read enable
     read_counter(5, TX_BYTES, held);
@@ -262,7 +415,8 @@ module tb_ct_stats;
     check_all();
 
     if (errors == 0) begin
-      $display("PASS tb_ct_stats (%0d collisions)", collisions);
+      $display("PASS tb_ct_stats (%0d collisions, %0d stream events, %0d stream reads)", collisions,
+               stream_events, stream_reads);
     end else begin
       $display("FAIL tb_ct_stats: %0d errors", errors);
     end
