@@ -253,11 +253,12 @@
     while (now < next_base) @(negedge clk);
   endtask
 
-  // gates 0 to 3 get lists, 4 a fixed open state; then new lists at later commits
+  // gates 0 to 3 get lists, 4 a fixed open state; then new lists at later commits. Lists never
+  // share pool entries, and the one of gate 2 wraps from entry 1023 to 0
   task automatic test_gates();
     time_t eff;
     gate_pick_max = 5;
-    write_random_list(0, 0, 4, 12000, 0);
+    write_random_list(0, 4, 4, 12000, 0);
     write_random_list(1, 10, 1, 12000, 1);
     write_random_list(2, 1020, 6, 12000, 1);
     write_random_list(3, 40, 3, 15000, 0);
@@ -270,7 +271,9 @@
     write_random_list(0, 100, 3, 12000, 0);
     write_random_list(2, 200, 2, 14000, 1);
     gate_pick_max = 6;
-    write_gate(5, '{cycle_ext: '0, cycle_time: 32'd50000, count: 10'd2, start: 10'd0,
+    write_pool(900, '{interval: 32'd20000, state: gs(1, 0, 0)});
+    write_pool(901, '{interval: 32'd20000, state: gs(0, 1, 1)});
+    write_gate(5, '{cycle_ext: '0, cycle_time: 32'd50000, count: 10'd2, start: 10'd900,
                     state: gs(0, 0, 0)});
     eff = pick_eff(now + 150000, 20000);
     gate_commit(eff);
