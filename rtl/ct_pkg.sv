@@ -322,6 +322,41 @@ package ct_pkg;
     logic signed [15:0]   lat_diff;
   } rcvy_state_t;
 
+  // recovery step of a frame, from the decision pipeline
+  typedef struct packed {
+    logic    ver;
+    stream_t stream;
+    logic    gen;
+    logic    has_rtag;
+    seq_t    seq;
+  } rcvy_req_t;
+
+  // operation on the recovery tables: a frame or a visit of the timer sweep
+  typedef struct packed {
+    logic    sweep;
+    logic    slot;
+    logic    bank;
+    stream_t stream;
+    logic    gen;
+    logic    has_rtag;
+    seq_t    seq;
+  } rcvy_op_t;
+
+  // counter and accumulator updates of one operation, applied a stage after the state
+  typedef struct packed {
+    logic                 passed;
+    logic                 discarded;
+    logic                 out_of_order;
+    logic                 rogue;
+    logic                 tagless;
+    logic                 resets;
+    logic                 latent_resets;
+    logic                 gen;
+    logic [RCVY_HIST-1:0] lost;
+    logic                 lat_clear;
+    logic signed [4:0]    lat_add;
+  } rcvy_ev_t;
+
   // operational configuration
   typedef struct packed {
     logic [NUM_TC-1:0][TC_W-1:0] prio_map;

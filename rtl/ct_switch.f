@@ -13,6 +13,8 @@ rtl/ct_sid_table.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv
 rtl/ct_stream_gates.sv
+rtl/ct_rcvy_step.sv
+rtl/ct_rcvy.sv
 rtl/ct_decide.sv
 rtl/ct_buf_fifo.sv
 rtl/ct_buf_arb.sv

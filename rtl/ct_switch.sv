@@ -292,19 +292,6 @@ module ct_switch
       .sync_done_o(tgt_sync_done[TGT_STATS])
   );
 
-  // sequence recovery: not built
-  ct_tbl_stub u_frer_tables (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .req_valid_i(tgt_req_valid[TGT_FRER]),
-      .req_i      (tbl_req),
-      .req_ready_o(tgt_req_ready[TGT_FRER]),
-      .rsp_valid_o(tgt_rsp_valid[TGT_FRER]),
-      .rsp_o      (tgt_rsp[TGT_FRER]),
-      .sync_req_i (sync_req),
-      .sync_done_o(tgt_sync_done[TGT_FRER])
-  );
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx
     ct_rx_port #(
         .PORT(port)
@@ -380,9 +367,6 @@ module ct_switch
   assign meter_res = '0;
   assign meter_unused = ^{meter_advance, meter_req_valid, meter_req};
 
-  // recovery: not built
-  assign latent_error = 1'b0;
-
   ct_stream_gates u_stream_gates (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -398,6 +382,9 @@ module ct_switch
       .rst_ni           (rst_n),
       .port_cfg_i       (port_cfg),
       .port_cfg_bank_i  (port_cfg_bank),
+      .now_i            (now),
+      .ver_i            (oper_ver),
+      .flip_i           (commit_flip),
       .rec_valid_i      (rec_valid),
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
@@ -412,6 +399,17 @@ module ct_switch
       .meter_res_i      (meter_res),
       .psfp_ev_valid_o  (psfp_ev_valid),
       .psfp_ev_o        (psfp_ev),
+      .tbl_req_valid_i  (tgt_req_valid[TGT_FRER]),
+      .tbl_req_i        (tbl_req),
+      .tbl_req_ready_o  (tgt_req_ready[TGT_FRER]),
+      .tbl_rsp_valid_o  (tgt_rsp_valid[TGT_FRER]),
+      .tbl_rsp_o        (tgt_rsp[TGT_FRER]),
+      .sync_req_i       (sync_req),
+      .sync_done_o      (tgt_sync_done[TGT_FRER]),
+      .tbl_done_valid_i (tbl_done_valid),
+      .tbl_done_req_i   (tbl_done_req),
+      .tbl_done_rsp_i   (tbl_done_rsp),
+      .latent_error_o   (latent_error),
       .drop_valid_o     (dec_drop_valid),
       .drop_o           (dec_drop),
       .pass_valid_o     (dec_pass_valid),
