@@ -596,6 +596,9 @@ With the vector algorithm, a copy that arrives after more than ``65,536 - H`` ne
 of its stream reads as a new frame and passes a second time. The largest difference of
 path delays must therefore stay below that many frames.
 
+The match algorithm remembers only the last accepted number, so a copy that arrives after
+a newer frame passes again. It suits streams whose copies never cross a newer frame.
+
 Recovery timers
 ~~~~~~~~~~~~~~~
 
@@ -627,8 +630,8 @@ following, in order:
    less, the difference is set to 0, LATENT_RESETS counts and the timer is loaded with
    ``latent_reset_period``. Otherwise it is decremented.
 
-A reset state has both latent timers at zero, so its first visit tests (and finds a
-difference of zero) and resets the difference. Tests then run every ``latent_period``
+A reset state has both latent timers at zero, so its first visit both tests and resets
+the difference. Tests then run every ``latent_period``
 ticks and resets every ``latent_reset_period`` ticks (0 acts as 1 for both).
 
 Recovery and commits

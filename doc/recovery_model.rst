@@ -70,10 +70,12 @@ Pipeline model
 --------------
 
 The recovery state table is a single-port RAM indexed by stream. An operation reads it in
-stage 1, computes in stage 2 and writes in stage 3. An operation is a frame, a reset
-timeout visit of the timer sweep, a latent error test or a latent error reset. Each cycle
-the model may start one operation of either stream and may flip the commit for either
-stream, which sets that stream's reset flag at the end of the cycle. Frames from the two
+stage 1, computes in stage 2 and writes in stage 3. An operation is a frame or a visit of
+the timer sweep. A visit applies the reset timer, then the latent error test and, when it
+is due, the latent error reset, so the model gives each visit two free choices (test or
+not, latent reset or not) in place of the timers. Each cycle the model may start one
+operation of either stream and may flip the commit for either stream, which sets that
+stream's reset flag at the end of the cycle. Frames from the two
 member streams' ports reach stage 1 through one arbiter, so back-to-back frames of one
 stream from two ports are consecutive operations of that stream, and every interleaving
 of sweep operations with frames is explored.
@@ -87,8 +89,7 @@ The pipeline stalls and bypasses exactly as follows:
   stream (``FORWARD``).
 - An operation that finds its stream's reset flag set at stage 1 clears it and computes
   from the reset value, ignoring the forwarded result (``RESET_OVERRIDES_FORWARD``).
-- Every operation writes its state back, except a latent error test that did not take a
-  reset (``WRITE_AFTER_RESET``).
+- Every operation writes its state back, visits included (``SWEEP_WRITES``).
 
 A sequential reference applies each operation to its own copy of the table in the order
 of the stage 1 reads, and applies a commit reset at once. Stage 2 checks its new state,
@@ -116,7 +117,10 @@ Runs
 ----
 
 Measured with ``model/run.sh``, one thread per configuration, on a shared and busy
-machine.
+machine. The two pipeline configurations with a sweep visit as one operation were run by
+the same commands on a machine with a load average of about 26 on 8 cores, which
+stretched the pipeline run. It explores fewer states than the earlier model with four
+kinds of operation, which took 201 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -143,8 +147,8 @@ machine.
      - 36
      - counterexample (expected)
    * - pipeline
-     - 1,113,453
-     - 201
+     - 946,269
+     - 938
      - no error, liveness holds
    * - pipeline_no_forward
      - 1,589
@@ -154,17 +158,17 @@ machine.
      - 1,641
      - 0.03
      - counterexample (expected)
-   * - pipeline_test_drops_reset
-     - 2,274
-     - 0.4
+   * - pipeline_sweep_no_write
+     - 1,878
+     - 1
      - counterexample (expected)
 
 Counterexamples and directed tests
 ----------------------------------
 
-Each counterexample becomes a directed test. The tests are planned until the recovery RTL
-exists. The protocol test runs at the top level, and the pipeline tests run in the
-recovery unit's testbench, where an operation can be placed in a given cycle.
+Each counterexample is a directed test of the recovery unit testbench
+(``dv/unit/frer``), where an operation can be placed in a given cycle. The protocol case
+is also planned at the top level as rcvy_commit_in_flight.
 
 .. list-table::
    :header-rows: 1
@@ -173,32 +177,33 @@ recovery unit's testbench, where an operation can be placed in a given cycle.
    * - Test
      - Counterexample
      - Expected result
-   * - rcvy_commit_in_flight
+   * - commit_in_flight
      - Frame n is sent on both member streams, and both copies enter the switch. Copy A
        passes. A commit flips with the stream changed. Copy B, whose first byte came
        before the flip, takes the pending reset and passes a second time.
      - Copy B is discarded as a duplicate under the old state. The first frame of the new
        version is accepted by TakeAny.
-   * - rcvy_late_copy_alias
+   * - late_copy
      - With a 3-bit sequence number and a history of 4, one copy of a frame is held while
        five newer frames pass. Its difference from RecovSeqNum then reads as +3, inside
        the window ahead, and it passes a second time.
      - At 16 bits, a copy 65,532 frames late (difference +4, history 4) is discarded as
        rogue. One frame later it would pass, which is the limit the specification states.
-   * - rcvy_back_to_back_ports
+   * - back_to_back
      - Two copies of one sequence number of one stream, from two ports, start in
        consecutive cycles. Without forwarding the second computes on the table entry
        read before the first one's write, and both pass.
      - Exactly one copy passes, and the discard is counted.
-   * - rcvy_reset_over_forward
+   * - reset_over_forward
      - Frame A reads its stream's state, and a changed-stream flip follows in the same
        cycle. Frame B with the same sequence number reads in the next cycle and takes
        the reset, but forwarding hands it A's result, so B is discarded.
-     - B is accepted as the first frame after the reset.
-   * - rcvy_latent_test_reset
-     - A frame reads its stream's state in the flip cycle. A latent error test of the
-       stream takes the pending reset in the next cycle but writes nothing, so the
-       frame's write leaves the old state in the table.
+     - B is accepted as the first frame after the reset. In the RTL, B is a frame of the
+       new version and reads the other state of the stream.
+   * - latent_test_reset
+     - A frame reads its stream's state in the flip cycle. A sweep visit of the stream
+       takes the pending reset in the next cycle but writes nothing, so the frame's write
+       leaves the old state in the table.
      - The next frame of the stream is accepted by TakeAny, whatever its sequence number.
 
 Decisions taken in the models
@@ -235,7 +240,10 @@ The models are small. The protocol model has one stream, a history of 4, a skew 
 frames and four copies in flight. The pipeline model has two streams, a 2-bit sequence
 number, a history of 2, and a timer that resets on the first visit instead of counting
 down. It keeps one state per stream, with the commit reset as a flag, so the selection
-of the state by version is checked only in the protocol model. The latent error counter
+of the state by version is checked only in the protocol model. The RTL keeps two states
+per stream in one table, addresses an operation by stream and state, forwards only on
+an equal address, and holds a pending reset flag per state. A flip that changes a stream
+points the new version at the other state and sets that state's flag. The latent error counter
 is checked only for ordering in the pipeline, not against the counters of clause 7.4.4.
 The talker of the protocol model never restarts its numbering, and a copy later than two
 frames is modelled only in the protocol_late_copy configuration, which is expected to

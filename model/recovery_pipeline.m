@@ -7,14 +7,14 @@ const
   LAT_LIMIT : 0;
   FORWARD : true;
   RESET_OVERRIDES_FORWARD : true;
-  WRITE_AFTER_RESET : true;
+  SWEEP_WRITES : true;
 
 type
   seq_t : 0..SEQ_SPACE - 1;
   delta_t : -SEQ_HALF..SEQ_HALF - 1;
   stream_t : scalarset(2);
   lat_t : 0..LAT_SPACE - 1;
-  kind_t : enum { FRAME, TICK, LATENT_TEST, LATENT_RESET };
+  kind_t : enum { FRAME, SWEEP };
 
   rcvy_t : record
     take_any : boolean;
@@ -29,6 +29,8 @@ type
     kind : kind_t;
     stream : stream_t;
     seq : seq_t;
+    test : boolean;
+    lat_reset : boolean;
     reset_seen : boolean;
     data : rcvy_t;
     result : rcvy_t;
@@ -134,31 +136,31 @@ begin
   return st.lat > LAT_LIMIT & st.lat < LAT_SPACE - LAT_LIMIT;
 end;
 
--- one operation applied to a state, returns the frame's pass decision
-function apply(var st : rcvy_t; kind : kind_t; seq : seq_t) : boolean;
+-- one operation applied to a state, returns the frame's pass decision. A sweep visit
+-- applies the reset timer, then the latent error test (which changes nothing here), then
+-- the latent error reset when it is due.
+function apply(var st : rcvy_t; kind : kind_t; seq : seq_t; lat_reset : boolean) : boolean;
 begin
-  switch kind
-  case FRAME:
+  if kind = FRAME then
     return recover(st, seq);
-  case TICK:
-    if !st.take_any then
-      if st.ticks = 0 then
-        reset_recovery(st);
-      else
-        st.ticks := st.ticks - 1;
-      endif;
+  endif;
+  if !st.take_any then
+    if st.ticks = 0 then
+      reset_recovery(st);
+    else
+      st.ticks := st.ticks - 1;
     endif;
-  case LATENT_RESET:
+  endif;
+  if lat_reset then
     st.lat := 0;
-  else
-  endswitch;
+  endif;
   return false;
 end;
 
--- a latent error test changes nothing, but the operation that took a pending reset must store it
+-- every operation writes its state back; without SWEEP_WRITES a visit writes nothing
 function writes(op : op_t) : boolean;
 begin
-  return op.kind != LATENT_TEST | (WRITE_AFTER_RESET & op.reset_seen);
+  return op.kind = FRAME | SWEEP_WRITES;
 end;
 
 -- start
@@ -177,10 +179,11 @@ endstartstate;
 -- operation reads the table in the cycle it enters (stage 1), so it is held upstream
 -- while stage 3 writes.
 ruleset offer : boolean; kind : kind_t; stream : stream_t; seq : seq_t;
-        flip : boolean; flip_stream : stream_t do
+        test : boolean; lat_reset : boolean; flip : boolean; flip_stream : stream_t do
   rule "clock"
-    (offer | (kind = FRAME & seq = 0)) &
+    (offer | (kind = FRAME & seq = 0 & !test & !lat_reset)) &
     (kind = FRAME | seq = 0) &
+    (kind = SWEEP | (!test & !lat_reset)) &
     (flip | flip_stream = stream) &
     (!offer | !(s3.valid & writes(s3)))
   ==>
@@ -188,6 +191,7 @@ ruleset offer : boolean; kind : kind_t; stream : stream_t; seq : seq_t;
   var n2 : op_t;
   var base : rcvy_t;
   var pass : boolean;
+  var latent : boolean;
   begin
     -- stage 3 writes
     if s3.valid & writes(s3) then
@@ -204,19 +208,22 @@ ruleset offer : boolean; kind : kind_t; stream : stream_t; seq : seq_t;
       else
         base := s2.data;
       endif;
-      pass := apply(base, s2.kind, s2.seq);
+      latent := latent_error(base);
+      pass := apply(base, s2.kind, s2.seq, s2.lat_reset);
       if !same(base, s2.ref_result) then
         error "pipeline state differs from the sequential result";
       endif;
       if s2.kind = FRAME & pass != s2.ref_pass then
         error "pipeline decision differs from the sequential decision";
       endif;
-      if s2.kind = LATENT_TEST & latent_error(base) != s2.ref_latent then
+      if s2.kind = SWEEP & s2.test & latent != s2.ref_latent then
         error "latent error signal differs from the sequential result";
       endif;
       n3 := s2;
       n3.result := base;
       undefine n3.seq;
+      undefine n3.test;
+      undefine n3.lat_reset;
       undefine n3.data;
       undefine n3.ref_result;
       undefine n3.ref_pass;
@@ -231,6 +238,9 @@ ruleset offer : boolean; kind : kind_t; stream : stream_t; seq : seq_t;
       n2.stream := stream;
       if kind = FRAME then
         n2.seq := seq;
+      else
+        n2.test := test;
+        n2.lat_reset := lat_reset;
       endif;
       n2.reset_seen := reset_pending[stream];
       if reset_pending[stream] then
@@ -241,10 +251,10 @@ ruleset offer : boolean; kind : kind_t; stream : stream_t; seq : seq_t;
       reset_pending[stream] := false;
 
       -- sequential reference in the order of the reads
-      if kind = LATENT_TEST then
+      if kind = SWEEP & test then
         n2.ref_latent := latent_error(ref[stream]);
       endif;
-      pass := apply(ref[stream], kind, seq);
+      pass := apply(ref[stream], kind, seq, lat_reset);
       if kind = FRAME then
         n2.ref_pass := pass;
       endif;

@@ -18,7 +18,7 @@ checks=(
   "pipeline|recovery_pipeline.m|pass|"
   "pipeline_no_forward|recovery_pipeline.m|pipeline state differs|FORWARD:false"
   "pipeline_forward_over_reset|recovery_pipeline.m|pipeline state differs|RESET_OVERRIDES_FORWARD:false"
-  "pipeline_test_drops_reset|recovery_pipeline.m|idle table equals the sequential state|WRITE_AFTER_RESET:false"
+  "pipeline_sweep_no_write|recovery_pipeline.m|idle table equals the sequential state|SWEEP_WRITES:false"
 )
 
 run_check() {

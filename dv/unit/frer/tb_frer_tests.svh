@@ -108,6 +108,7 @@ task automatic test_random();
       else seqs[i] = seqs[i] + 1;
       seqs[i] &= 32'hffff;
       wait_cycles($urandom_range(1, 6));
+      if (n % 97 == 0) read_during_traffic(streams[$urandom_range(11)]);
 
       // a commit in the middle of traffic changes some streams and keeps the others
       if (n == 700) begin
@@ -131,6 +132,51 @@ task automatic test_random();
   for (int i = 0; i < 12; i++) check_counters(streams[i]);
 endtask
 
+// counters read under traffic trail the reference by at most the operations in flight
+task automatic read_during_traffic(int stream);
+  tbl_rsp_t rsp;
+  rcvy_cnt_t got;
+  tbl_cmd(TBL_RCVY_CNT, TOP_READ, stream, '0, rsp);
+  got = rcvy_cnt_t'(rsp.data[$bits(rcvy_cnt_t)-1:0]);
+  if (rsp.status != TST_OK || !rsp.data[TBL_DATA_W-1]) fail("counter read under traffic failed");
+  if (got.passed > cnt_t'(model.cnt[stream].passed) || got.passed + 3 < cnt_t'(model.cnt[stream].passed)) begin
+    fail($sformatf("stream %0d passed %0d under traffic, reference %0d", stream, got.passed,
+                   model.cnt[stream].passed));
+  end
+endtask
+
+// entries read back in both views, and the commands the tables refuse
+task automatic table_checks(int stream);
+  tbl_rsp_t rsp;
+  rcvy_cfg_t cfg = random_rcvy_cfg();
+  for (int view = 0; view < 2; view++) begin
+    @(negedge clk);
+    tbl_req_valid <= 1'b1;
+    tbl_req <= '{tbl: TBL_RCVY, op: TOP_READ, view: view[0], index: TBL_INDEX_W'(stream), data: '0};
+    last_cmd <= '{tbl: TBL_RCVY, op: TOP_READ, view: view[0], index: TBL_INDEX_W'(stream), data: '0};
+    do @(posedge clk); while (!tbl_req_ready);
+    @(negedge clk);
+    tbl_req_valid <= 1'b0;
+    while (!tbl_rsp_valid) @(posedge clk);
+    if (tbl_rsp.status != TST_OK || tbl_rsp.data[$bits(rcvy_cfg_t)-1:0] != model.rcfg[ver][stream]
+        || !tbl_rsp.data[TBL_DATA_W-1]) begin
+      fail($sformatf("TBL_RCVY read of view %0d differs", view));
+    end
+  end
+  rcvy_write(stream, cfg);
+  tbl_cmd(TBL_RCVY, TOP_READ, stream, '0, rsp);
+  if (rsp.data[$bits(rcvy_cfg_t)-1:0] != cfg) fail("TBL_RCVY admin view differs after a write");
+  tbl_cmd(TBL_RCVY_CNT, TOP_WRITE, stream, '0, rsp);
+  if (rsp.status != TST_BAD_OP) fail("TBL_RCVY_CNT write not refused");
+  tbl_cmd(TBL_RCVY_CNT, TOP_READ, NUM_STREAMS, '0, rsp);
+  if (rsp.status != TST_BAD_INDEX) fail("TBL_RCVY_CNT index not checked");
+  tbl_cmd(TBL_RCVY, TOP_INSERT, stream, '0, rsp);
+  if (rsp.status != TST_BAD_OP) fail("TBL_RCVY insert not refused");
+  tbl_cmd(TBL_RCVY, TOP_WRITE, NUM_STREAMS, '0, rsp);
+  if (rsp.status != TST_BAD_INDEX) fail("TBL_RCVY index not checked");
+  commit();
+endtask
+
 // two copies of one number from two ports in consecutive cycles
 task automatic test_back_to_back();
   int stream = 5;
@@ -150,6 +196,7 @@ task automatic test_back_to_back();
   end
   check_counters(stream);
   check_counters(stream + 1);
+  table_checks(stream);
   if (back_to_back_issues < 8) fail($sformatf("only %0d back-to-back reads", back_to_back_issues));
   if (forward_hits < 8) fail("stage 3 result was not forwarded");
 endtask
