@@ -548,7 +548,7 @@ two latent error timers and the latent error difference. A reset state has TakeA
 and every other field zero. Let ``H`` be ``hist_len``, where 0 acts as 1 and values above
 32 act as 32, and let ``P`` be ``latent_paths``, where 0 acts as 1.
 
-A frame without an R-TAG counts TAGLESS. It passes if ``take_no_seq`` is set and is
+A frame without an R-TAG counts ``tagless``. It passes if ``take_no_seq`` is set and is
 discarded otherwise, and it changes nothing else in the state.
 
 For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
@@ -563,13 +563,13 @@ For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
    * - TakeAny set
      - passes. TakeAny is cleared, RecovSeqNum becomes ``n`` and the history becomes 1.
    * - ``d >= H`` or ``d <= -H``
-     - discarded and counted ROGUE
+     - discarded and counted in ``rogue``
    * - ``-H < d <= 0``, history bit ``-d`` set
      - discarded (a duplicate)
    * - ``-H < d < 0``, history bit ``-d`` clear
-     - passes and counts OUT_OF_ORDER. History bit ``-d`` is set.
+     - passes and counts ``out_of_order``. History bit ``-d`` is set.
    * - ``0 < d < H``
-     - passes. History bits ``H - d`` to ``H - 1`` that are clear are counted in LOST.
+     - passes. History bits ``H - d`` to ``H - 1`` that are clear are counted in ``lost``.
        The history is shifted left by ``d``, bit 0 is set and bits ``H`` and above are
        cleared. RecovSeqNum becomes ``n``.
 
@@ -584,13 +584,13 @@ For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
    * - ``d = 0``
      - discarded
    * - ``d != 0``
-     - passes, and counts OUT_OF_ORDER if ``d != 1``. RecovSeqNum becomes ``n``.
+     - passes, and counts ``out_of_order`` if ``d != 1``. RecovSeqNum becomes ``n``.
 
-For frames with an R-TAG, in both algorithms, every passed frame counts PASSED, loads the
+For frames with an R-TAG, in both algorithms, every passed frame counts ``passed``, loads the
 reset timer with ``reset_ticks`` and adds ``P - 1`` to the latent error difference. Every
-discarded frame counts DISCARDED and subtracts 1 from the difference. The difference is a
-signed 16-bit number that saturates at -32,768 and +32,767. Tagless frames count PASSED
-or DISCARDED but leave the difference alone.
+discarded frame counts ``discarded`` and subtracts 1 from the difference. The difference is a
+signed 16-bit number that saturates at -32,768 and +32,767. Tagless frames count ``passed``
+or ``discarded`` but leave the difference alone.
 
 With the vector algorithm, a copy that arrives after more than ``65,536 - H`` newer frames
 of its stream reads as a new frame and passes a second time. The largest difference of
@@ -616,9 +616,9 @@ and which of two nearly simultaneous ones comes first is not specified. A visit 
 following, in order:
 
 1. Reset timeout. If ``reset_ticks`` is not zero and TakeAny is clear, the state is reset
-   when the reset timer is 1 or less, and RESETS counts. Otherwise the timer is
-   decremented. The state of a stream that was last passed a frame at time ``t`` is
-   therefore reset at the ``reset_ticks``-th visit after ``t``, which is after
+   when the reset timer is 1 or less, and ``resets`` counts. Otherwise the timer is
+   decremented. A state whose last frame passed at time ``t`` is therefore reset at
+   the ``reset_ticks``-th visit after ``t``, which is after
    ``t + (reset_ticks - 1) * T - 16 us`` and no later than ``t + reset_ticks * T + 16 us``,
    unless a frame passes before. ``reset_ticks`` of 0 disables the timeout. The reset
    keeps the latent error difference and timers.
@@ -627,12 +627,12 @@ following, in order:
    The test reports a latent error when the magnitude of the difference exceeds
    ``latent_diff``. A latent error sets IRQ_STATUS bit 2.
 3. Latent error reset, if ``latent_en`` is set. When the latent reset timer is 1 or
-   less, the difference is set to 0, LATENT_RESETS counts and the timer is loaded with
+   less, the difference is set to 0, ``latent_resets`` counts and the timer is loaded with
    ``latent_reset_period``. Otherwise it is decremented.
 
 A reset state has both latent timers at zero, so its first visit both tests and resets
-the difference. Tests then run every ``latent_period``
-ticks and resets every ``latent_reset_period`` ticks (0 acts as 1 for both).
+the difference. Tests then run every ``latent_period`` ticks and resets every
+``latent_reset_period`` ticks (0 acts as 1 for both).
 
 Recovery and commits
 ~~~~~~~~~~~~~~~~~~~~
