@@ -153,7 +153,7 @@ module ct_decide
     end
   end
 
-  // stage 1: stream filter, oversize blocking, gate, meter request and the destination set
+  // stream filter, oversize blocking, gate, meter request and destinations
   logic [NUM_STREAMS-1:0] blocked_q;
   logic [NUM_STREAMS-1:0] dirty_q;
   frame_rec_t s1_rec;
@@ -199,7 +199,7 @@ module ct_decide
   assign s1_block = front_adv && s1_valid_q && (s1_reason == DROP_SDU) && s1_oversize
                   && s1_cls.scfg.oversize_block_en && (s1_rec.ver == ver_i);
 
-  // streams written since the last flip; the flip clears their blocking after this cycle's frame
+  // streams written since the last flip, unblocked by the flip after this cycle's frame
   logic stream_written;
 
   assign stream_written = tbl_done_valid_i && (tbl_done_req_i.op == TOP_WRITE)
@@ -250,7 +250,7 @@ module ct_decide
     end
   end
 
-  // stage 2: class per egress port and the edits bound at first byte
+  // class per egress port and the edits bound at first byte
   class_t s2_cls;
   /* verilator lint_on UNUSEDSIGNAL */
   pcp_t   s2_queue_pcp;
@@ -329,7 +329,7 @@ module ct_decide
     end
   end
 
-  // stage 4: meter result, then the read of the recovery state
+  // meter result, then the recovery read
   post_t s4_post;
   logic s4_needs_op;
   logic op_ready;
@@ -403,7 +403,7 @@ module ct_decide
     end
   end
 
-  // stage 5: recovery or generation result, then the destination check
+  // recovery or generation result, then the destination check
   enq_req_t s5_enq;
   drop_reason_e s5_reason;
 

@@ -37,13 +37,13 @@ module ct_rcvy
 
   localparam rcvy_state_t STATE_RESET = '{take_any: 1'b1, default: '0};
 
-  // per-stream flags; each slot has its own pending reset
+  // per-stream flags, with a pending reset for each slot
   logic [1:0][NUM_STREAMS-1:0] pending_q;
   logic [NUM_STREAMS-1:0] cur_slot_q;
   logic [NUM_STREAMS-1:0] split_q;
   logic [NUM_STREAMS-1:0] fresh_q;
 
-  // table access; frames read at most every other cycle, so the table never starves
+  // table access, which never starves because frames read at most every other cycle
   logic cfg_init_done;
   /* verilator lint_off UNUSEDSIGNAL */
   logic cfg_starve;
@@ -70,7 +70,7 @@ module ct_rcvy
   logic sweep_busy_q;
   stream_t sweep_index_q;
 
-  // operation pipeline: read, compute, write
+  // read, compute and write stages
   logic issue_ok;
   logic sweep_issue;
   logic issue;
@@ -113,7 +113,7 @@ module ct_rcvy
   rcvy_cnt_t r3_cnt;
   logic signed [15:0] r3_lat;
 
-  // issue: a frame first, otherwise the sweep
+  // a frame issues first, otherwise the sweep
   assign issue_ok = adv_i && !r3_wr && cfg_init_done && !tbl_hold;
   assign op_ready_o = issue_ok;
   assign sweep_issue = issue_ok && !op_valid_i && sweep_busy_q;
@@ -248,7 +248,7 @@ module ct_rcvy
       .starve_o   (cfg_starve)
   );
 
-  // stage 2: read data (held while the stage waits), forwarded result or reset value
+  // stage 2 takes held read data, a forwarded result or the reset value
   always_ff @(posedge clk_i) begin
     if (r2_new_q) begin
       r2_hold_q <= {state_rdata, cnt_rdata, cfg_rdata};
@@ -292,7 +292,7 @@ module ct_rcvy
   assign res_pass_o = r2_pass;
   assign res_seq_o  = r2_cnt_base.gen_seq;
 
-  // stage 3: counters and the latent error difference, then the write
+  // stage 3 counts and writes back
   function automatic cnt_t count(input cnt_t value, input logic event_seen);
     return value + cnt_t'(event_seen);
   endfunction
@@ -359,7 +359,7 @@ module ct_rcvy
 
   assign latent_error_o = latent_q;
 
-  // table commands: TBL_RCVY goes to the banked table, TBL_RCVY_CNT reads the counters
+  // TBL_RCVY goes to the banked table, TBL_RCVY_CNT reads the counters
   assign tbl_req_ready_o = cfg_init_done && !cmd_busy_q;
   assign cmd_accept = tbl_req_valid_i && tbl_req_ready_o;
   assign cfg_cmd_valid = cmd_accept && (tbl_req_i.tbl == TBL_RCVY);
