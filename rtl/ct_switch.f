@@ -15,6 +15,8 @@ rtl/ct_classify.sv
 rtl/ct_stream_gates.sv
 rtl/ct_meter.sv
 rtl/ct_psfp.sv
+rtl/ct_rcvy_step.sv
+rtl/ct_rcvy.sv
 rtl/ct_decide.sv
 rtl/ct_buf_fifo.sv
 rtl/ct_buf_arb.sv
