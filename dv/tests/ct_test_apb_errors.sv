@@ -73,7 +73,8 @@ task automatic test_apb_errors();
   wait_cycles(2);
   if (irq) tb_error("irq_o high after IRQ_STATUS was cleared");
   table_expect(TBL_VLAN, TOP_READ, 1'b0, NUM_VLANS, '0, TST_BAD_INDEX, slot, response);
-  table_expect(TBL_GCL, TOP_READ, 1'b0, 0, '0, TST_BAD_OP, slot, response);
+  table_expect(TBL_NONE, TOP_READ, 1'b0, 0, '0, TST_BAD_OP, slot, response);
+  table_expect(TBL_STREAM_CNT, TOP_WRITE, 1'b0, 0, '0, TST_BAD_OP, slot, response);
   table_expect(TBL_VLAN, TOP_INSERT, 1'b0, 5, '0, TST_BAD_OP, slot, response);
 
   // arm in the past without a cycle fails and arms nothing
