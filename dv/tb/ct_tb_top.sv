@@ -52,6 +52,8 @@ module ct_tb_top;
   string test_name;
   int unsigned seed;
   longint unsigned max_cycles;
+  longint unsigned progress_cycles;
+  longint progress_us;
 
   // clock and cycle count
   // A falling edge ahead of the first clock edge resets every flop at once, also when the
@@ -196,10 +198,28 @@ module ct_tb_top;
     end
   end
 
+  // progress of long runs, with the speed since the previous line
+  always @(posedge clk) begin
+    if (progress_cycles != 0 && cycle != 0 && cycle % progress_cycles == 0) begin
+      $display("progress: cycle %0d, %0d frames out, %0d cycles per second", cycle, tx_total(),
+               progress_cycles * 1_000_000 / longint'(ct_tb_wall_us() - progress_us + 1));
+      progress_us = ct_tb_wall_us();
+    end
+  end
+
+  function automatic longint unsigned tx_total();
+    longint unsigned total;
+    total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) total += tx_count[port][0] + tx_count[port][1];
+    return total;
+  endfunction
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unicast";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
+    if (!$value$plusargs("progress=%d", progress_cycles)) progress_cycles = 0;
+    progress_us = ct_tb_wall_us();
     void'($urandom(seed));
     default_options();
     if (!$value$plusargs("tx_trace=%d", tx_trace_port)) tx_trace_port = -1;
