@@ -58,6 +58,8 @@ package ct_pkg;
   localparam int unsigned GCL_AW = 8;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned METER_LAT = 3;
+  localparam int unsigned RCVY_HIST = 32;
+  localparam int unsigned RCVY_TICK_BIT = 16;
 
   // time
   localparam int unsigned PTP_W = 80;
@@ -65,6 +67,11 @@ package ct_pkg;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
   localparam int unsigned COMMIT_LEAD_NS = 4000;
   localparam int unsigned EGRESS_LEAD_CYCLES = 16;
+  localparam int unsigned EGRESS_LEAD_NS = 64;
+  localparam int unsigned GCL_RESTART_LEAD_NS = 1000;
+  localparam int unsigned GUARD_MARGIN_NS = 16;
+  localparam int unsigned GCL_LEN_W = GCL_AW + 1;
+  localparam int unsigned HOLD_ADV_W = 12;
 
   // register and table access
   localparam int unsigned APB_AW = 16;
@@ -72,7 +79,7 @@ package ct_pkg;
   localparam int unsigned TBL_WORDS = 16;
   localparam int unsigned TBL_DATA_W = TBL_WORDS * 32;
   localparam int unsigned TBL_INDEX_W = 16;
-  localparam int unsigned NUM_PORT_CNT = 20;
+  localparam int unsigned NUM_PORT_CNT = 22;
   localparam int unsigned CNT_W = 32;
 
   localparam logic [15:0] ETH_TPID_CTAG = 16'h8100;
@@ -152,7 +159,9 @@ package ct_pkg;
     CNT_TX_EXPRESS       = 5'd16,
     CNT_TX_PREEMPT       = 5'd17,
     CNT_TX_BYTES         = 5'd18,
-    CNT_LEARN_FAIL       = 5'd19
+    CNT_LEARN_FAIL       = 5'd19,
+    CNT_RX_BYTES_HI      = 5'd20,
+    CNT_TX_BYTES_HI      = 5'd21
   } port_cnt_e;
 
   // stream identification key types, in falling precedence; null and active destination
@@ -282,6 +291,66 @@ package ct_pkg;
     logic       oversize_block_en;
     len_t       max_sdu;
   } stream_cfg_t;
+
+  // gate control list entry, one per port and index, in TBL_GCL
+  typedef enum logic [1:0] {
+    GCL_SET_GATES       = 2'd0,
+    GCL_SET_AND_HOLD    = 2'd1,
+    GCL_SET_AND_RELEASE = 2'd2,
+    GCL_RESERVED        = 2'd3
+  } gcl_op_e;
+
+  typedef struct packed {
+    gcl_op_e           op;
+    logic [NUM_TC-1:0] gates;
+    logic [31:0]       interval;
+  } gcl_entry_t;
+
+  // list and hold registers of a port, banked like port_cfg_t
+  typedef struct packed {
+    logic [GCL_LEN_W-1:0]  gcl_len;
+    logic [31:0]           cycle_time;
+    logic [31:0]           cycle_ext;
+    logic [HOLD_ADV_W-1:0] hold_adv;
+    logic [HOLD_ADV_W-1:0] rel_adv;
+  } sched_cfg_t;
+
+  // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
+  typedef struct packed {
+    logic [3:0]  latent_paths;
+    logic        latent_en;
+    logic        take_no_seq;
+    logic [5:0]  hist_len;
+    logic        match_alg;
+    logic [15:0] latent_reset_period;
+    logic [15:0] latent_period;
+    logic [15:0] latent_diff;
+    logic [15:0] reset_ticks;
+  } rcvy_cfg_t;
+
+  // recovery counters and the generation counter of one stream (TBL_RCVY_CNT)
+  typedef struct packed {
+    seq_t gen_seq;
+    cnt_t latent_resets;
+    cnt_t resets;
+    cnt_t tagless;
+    cnt_t lost;
+    cnt_t rogue;
+    cnt_t out_of_order;
+    cnt_t discarded;
+    cnt_t passed;
+  } rcvy_cnt_t;
+
+  // one sequence recovery state; a stream has two, selected by the frame's version
+  typedef struct packed {
+    logic                 take_any;
+    seq_t                 rseq;
+    logic [RCVY_HIST-1:0] hist;
+    logic [15:0]          reset_left;
+    logic [15:0]          test_left;
+    logic [15:0]          lat_reset_left;
+    logic signed [15:0]   lat_diff;
+  } rcvy_state_t;
 
   // operational configuration
   typedef struct packed {
@@ -450,6 +519,40 @@ package ct_pkg;
     logic ipv_valid;
     pcp_t ipv;
   } gate_state_t;
+
+  // stream gate and its list entries, meter parameters and per-stream counters
+  typedef struct packed {
+    logic [31:0] cycle_ext;
+    logic [31:0] cycle_time;
+    logic [9:0]  count;
+    logic [9:0]  start;
+    gate_state_t state;
+  } gate_entry_t;
+
+  typedef struct packed {
+    logic [31:0] interval;
+    gate_state_t state;
+  } gate_list_entry_t;
+
+  typedef struct packed {
+    logic        mark_red_en;
+    logic        drop_yellow;
+    logic        color_aware;
+    logic        coupling;
+    logic [19:0] ebs;
+    logic [19:0] cbs;
+    logic [23:0] eir;
+    logic [23:0] cir;
+  } meter_entry_t;
+
+  typedef struct packed {
+    cnt_t red;
+    cnt_t not_passing_sdu;
+    cnt_t passing_sdu;
+    cnt_t not_passing;
+    cnt_t passing;
+    cnt_t matching;
+  } stream_cnt_t;
 
   // meter request from the decision pipeline, in decision order
   typedef struct packed {
