@@ -12,7 +12,6 @@ ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.
   $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v)
 
 MODEL_BUILD ?= $(BUILD)/model
-LOAD_THREADS ?= 1
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg
 
@@ -53,9 +52,9 @@ test-unit:
 test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
-# both full loads at once, from a build of their own that is optimized for speed
+# both full loads at once
 target-load:
-	TB_CFLAGS=-O2 TB_THREADS=$(LOAD_THREADS) bash dv/tb/run.sh $(BUILD)/load dv/tests/targets.list 2
+	bash dv/tb/run.sh $(BUILD)/top dv/tests/targets.list 2
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:

@@ -203,6 +203,7 @@ module ct_tb_top;
     if (progress_cycles != 0 && cycle != 0 && cycle % progress_cycles == 0) begin
       $display("progress: cycle %0d, %0d frames out, %0d cycles per second", cycle, tx_total(),
                progress_cycles * 1_000_000 / longint'(ct_tb_wall_us() - progress_us + 1));
+      $fflush();
       progress_us = ct_tb_wall_us();
     end
   end

@@ -27,13 +27,15 @@ if [ "$1" = "--compile" ]; then
   cd "$root"
   # Small output files keep every compiler job short, so the build spreads over all cores
   # instead of waiting on the largest file. Grouping is off because with -j verilator would
-  # otherwise join the files again into one per job.
-  if ! verilator --binary --timing --assert --autoflush -Wall -Wno-fatal \
+  # otherwise join the files again into one per job. --autoflush is left out: it stops
+  # verilator from merging the enable checks of the assertions, and the model runs four
+  # times slower.
+  if ! verilator --binary --timing --assert -Wall -Wno-fatal \
     -O2 --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --output-split 10000 --output-split-cfuncs 10000 --output-groups 0 \
     -j "${BUILD_JOBS:-$(nproc)}" --Mdir "$build/obj" -o ct_tb \
     $(sources "$filelist") "$here/ct_tb_wall.c" \
-    -CFLAGS "${TB_CFLAGS:--O1}" >"$build/compile.log" 2>&1; then
+    -CFLAGS -O1 >"$build/compile.log" 2>&1; then
     grep -E "^%(Error|Warning)" "$build/compile.log" | head -n 40
     tail -n 20 "$build/compile.log"
     echo "BUILD FAILED top-level testbench"
