@@ -1050,9 +1050,10 @@ Other learns and table commands wait until the relocation ends, so LOOKUP and RE
 see a key in two slots. A key's slot can change whenever another key is learned or
 inserted, so software finds a key by LOOKUP rather than by a slot it remembers.
 
-While an aging sweep or FLUSH runs, an entry moves only between two rows that are both
-below the sweep's next row or both at or above it. The sweep therefore visits every entry
-exactly once, and relocation finds room less often while it runs.
+While a sweep of the table runs (aging, FLUSH or the sync after a commit), an entry moves
+only between two rows that are both below the sweep's next row or both at or above it.
+The sweep therefore visits every entry exactly once, and relocation finds room less often
+while it runs.
 
 Any four keys fit, because fewer than four other keys cannot take all four candidate slots
 of a key. Beyond that the capacity depends on the keys. With random addresses and no sweep

@@ -60,6 +60,13 @@ module ct_queue_mgr
   frame_cells_t [NUM_QUEUES-1:0] q_head_cells_q;
   cell_cnt_t [NUM_PORTS-1:0] port_cells_q;
 
+  // A port enqueues to one class and dequeues from one class a cycle, so the new counts are
+  // computed once per port and not in each of the 64 queues.
+  cell_cnt_t [NUM_PORTS-1:0] enq_frames;
+  cell_cnt_t [NUM_PORTS-1:0] enq_cells;
+  cell_cnt_t [NUM_PORTS-1:0] deq_frames;
+  cell_cnt_t [NUM_PORTS-1:0] deq_cells;
+
   // enqueue
   logic enq_valid_q;
   // the ingress port of a request plays no part in queuing
@@ -163,6 +170,8 @@ module ct_queue_mgr
     assign admit[port] = enq_go && fits[port];
     assign refuse[port] = enq_go && enq_q.dest[port] && !fits[port];
     assign queue_empty[port] = (q_frames_q[queue] == '0);
+    assign enq_frames[port] = q_frames_q[queue] + 1'b1;
+    assign enq_cells[port] = cell_cnt_t'(queue_sum);
     assign link_wr[port] = admit[port] && !queue_empty[port];
     assign link_addr[port] = q_tail_q[queue];
     assign enq_len[port] = copy_len(enq_q.info, port_t'(port));
@@ -396,11 +405,11 @@ module ct_queue_mgr
         q_cells_q[queue]      <= '0;
       end else begin
         if (enq_hit) begin
-          q_frames_q[queue] <= q_frames_q[queue] + 1'b1;
-          q_cells_q[queue]  <= q_cells_q[queue] + cell_cnt_t'(enq_q.info.cells);
+          q_frames_q[queue] <= enq_frames[PORT];
+          q_cells_q[queue]  <= enq_cells[PORT];
         end else if (deq_hit) begin
-          q_frames_q[queue] <= q_frames_q[queue] - 1'b1;
-          q_cells_q[queue]  <= q_cells_q[queue] - cell_cnt_t'(q_head_cells_q[queue]);
+          q_frames_q[queue] <= deq_frames[PORT];
+          q_cells_q[queue]  <= deq_cells[PORT];
         end
         if ((enq_hit && (q_frames_q[queue] == '0)) || fill_hit) begin
           q_head_valid_q[queue] <= 1'b1;
@@ -445,6 +454,8 @@ module ct_queue_mgr
 
     assign port_add = admit[port] ? cell_cnt_t'(enq_q.info.cells) : '0;
     assign port_sub = deq_fire[port] ? cell_cnt_t'(q_head_cells_q[deq_queue[port]]) : '0;
+    assign deq_frames[port] = q_frames_q[deq_queue[port]] - 1'b1;
+    assign deq_cells[port] = q_cells_q[deq_queue[port]] - cell_cnt_t'(q_head_cells_q[deq_queue[port]]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -12,8 +12,10 @@ module ct_ram_sp_asap7 #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // macro shape: deep narrow arrays use 2048x39, everything else 256 rows
-  localparam bit DEEP = (DEPTH >= 2048) && (WIDTH <= 39 * 2);
+  // Arrays of 2048 rows or more are tiled from 2048x39 macros at any width, so the read
+  // data passes at most a 2:1 row multiplexer. The access time equals that of the 256-row
+  // macros, and a 4096 x 524 array needs 28 macros instead of 48.
+  localparam bit DEEP = (DEPTH >= 2048);
   localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
   localparam int unsigned MACRO_WIDTH = DEEP ? 39 : (WIDTH > 128) ? 256 : (WIDTH > 64) ? 128 : 64;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
