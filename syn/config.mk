@@ -17,6 +17,8 @@ export SDC_FILE = $(CT_SYN_DIR)/constraint.sdc
 # front end
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# units above the platform's minimum keep size stay modules, so the report can count per unit
+export SYNTH_HIERARCHICAL = 1
 
 # adders are mapped by yosys and abc, not by the platform's adder map
 export ADDER_MAP_FILE :=

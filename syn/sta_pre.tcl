@@ -9,39 +9,71 @@ set report_dir $::env(REPORTS_DIR)
 set units {u_rst_sync u_time u_cfg g_rx u_classify u_stream_gates u_decide
   u_buffer u_queue_mgr g_tx u_stats}
 
+# cells, flip-flops and area per unit, from the leaf cells under each unit's instances
+set ref_area [dict create]
+set unit_cells [dict create]
+set unit_members [dict create]
+set leaf_cells {}
+foreach unit [concat $units top] {
+  dict set unit_cells $unit [list 0 0 0.0]
+  dict set unit_members $unit {}
+}
+foreach cell [get_cells -hierarchical *] {
+  set ref [get_property $cell ref_name]
+  if {![dict exists $ref_area $ref]} {
+    set lib_cell [lindex [get_lib_cells -quiet */$ref] 0]
+    dict set ref_area $ref [expr {$lib_cell eq "" ? -1.0 : [get_property $lib_cell area]}]
+  }
+  set area [dict get $ref_area $ref]
+  if {$area < 0} {
+    continue
+  }
+  lappend leaf_cells $cell
+  set owner top
+  set name [get_full_name $cell]
+  foreach unit $units {
+    if {[string match "${unit}*" $name]} {
+      set owner $unit
+      break
+    }
+  }
+  dict lappend unit_members $owner $cell
+  lassign [dict get $unit_cells $owner] count flops unit_area
+  incr count
+  if {[string match "*DFF*" $ref]} {
+    incr flops
+  }
+  dict set unit_cells $owner [list $count $flops [expr {$unit_area + $area}]]
+}
+
+sta::redirect_file_begin $report_dir/sta_pre_units.txt
+puts [format "%-16s %10s %10s %14s" unit cells flops "area (um2)"]
+set total [list 0 0 0.0]
+foreach unit [concat $units top] {
+  lassign [dict get $unit_cells $unit] count flops area
+  puts [format "%-16s %10d %10d %14.1f" $unit $count $flops $area]
+  lassign $total total_count total_flops total_area
+  set total [list [expr {$total_count + $count}] [expr {$total_flops + $flops}] \
+    [expr {$total_area + $area}]]
+}
+puts [format "%-16s %10d %10d %14.1f" total {*}$total]
+sta::redirect_file_end
+
 # summary
 sta::redirect_file_begin $report_dir/sta_pre_summary.txt
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max
-puts "instances: [llength [get_cells *]]"
+puts "instances: [llength $leaf_cells]"
 report_design_area
 puts "max slew violations: [sta::max_slew_violation_count]"
 puts "max capacitance violations: [sta::max_capacitance_violation_count]"
 check_setup -verbose -unconstrained_endpoints -loops -no_clock
 sta::redirect_file_end
 
-# registers and macros per unit, since mapped gates lose their hierarchical names
-set ref_area [dict create]
-sta::redirect_file_begin $report_dir/sta_pre_units.txt
-foreach unit $units {
-  set count 0
-  set area 0.0
-  foreach cell [get_cells -quiet "${unit}*"] {
-    set ref [get_property $cell ref_name]
-    if {![dict exists $ref_area $ref]} {
-      dict set ref_area $ref [get_property [lindex [get_lib_cells */$ref] 0] area]
-    }
-    incr count
-    set area [expr {$area + [dict get $ref_area $ref]}]
-  }
-  puts [format "%-16s %8d named cells %12.1f um2" $unit $count $area]
-}
-sta::redirect_file_end
-
 # worst paths per unit, grouped by endpoint
 foreach unit $units {
-  set endpoints [get_cells -quiet "${unit}*"]
+  set endpoints [dict get $unit_members $unit]
   if {[llength $endpoints] == 0} {
     continue
   }

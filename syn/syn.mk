@@ -11,7 +11,8 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_pre.tcl RUN_LOG_NAME_STEM=1_3_sta_pre
-	cat $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/sta_pre_summary.txt
+	cat $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/sta_pre_summary.txt \
+	  $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/sta_pre_units.txt
 
 synth-clean:
 	rm -rf $(SYN_WORK)
