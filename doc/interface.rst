@@ -54,8 +54,12 @@ FCS on receive, and appends it and pads on transmit.
      - 4,096 entries
    * - Commit lead
      - 4,000 ns
+   * - Stream gates
+     - 256, with a shared pool of 1,024 gate control list entries
+   * - Meters
+     - 512 two-rate three-color meters
    * - Counters
-     - 20 per port, 32 bits, wrapping
+     - 22 words per port (two 64-bit byte counters), 6 per stream, wrapping
 
 Ports
 -----
@@ -436,8 +440,10 @@ hit, and one with an empty mask drops the frame as DROP_NO_DEST. A miss, includi
 group address (broadcast or multicast) without an entry, floods to the member set of the
 classified VID.
 
-The destination set is the forwarding result (or the flood set) AND the member set of the
-classified VID, without the ingress port. An empty set drops the frame as DROP_NO_DEST.
+The destination set is the forwarding result (or the flood set), together with the
+stream's ``split_ports`` when its ``split_en`` is set (see `Splitting`_), AND the member
+set of the classified VID, without the ingress port. An empty set drops the frame as
+DROP_NO_DEST.
 
 If the ingress port has VLAN filtering enabled (PORT_VLAN bit 16) and is not in the
 member set of the classified VID, the frame is dropped as DROP_VLAN_FILTER.
@@ -479,18 +485,302 @@ reason:
    * - DROP_VLAN_FILTER
      - ingress VLAN filter
    * - DROP_SDU
-     - the stream's ``max_sdu`` is not zero and the frame length is greater
+     - the stream's ``max_sdu`` is not zero and the frame length is greater, or the
+       stream is blocked for oversize
    * - DROP_GATE_CLOSED
-     - stream gate closed (not built yet, never counted)
+     - the stream's gate is closed at the frame's first-byte time
    * - DROP_METER_RED
-     - meter result red (not built yet, never counted)
+     - the stream's meter drops the frame
    * - DROP_SEQ_DISCARD
-     - sequence recovery discard (not built yet, never counted)
+     - discarded by sequence recovery (see `Sequence recovery`_)
    * - DROP_NO_DEST
      - empty destination set
 
+The stream checks (DROP_SDU to DROP_SEQ_DISCARD) apply only to frames that have a
+stream. Sequence generation and recovery act after the meter and before the destination
+check, so a frame dropped as DROP_NO_DEST still takes a generated number or updates its
+recovery state. A frame dropped before recovery does not touch the recovery state or its
+counters. A meter result of yellow lets the frame pass with DEI set in every copy that
+carries a VLAN tag.
+
 A frame that passes goes to the queue manager with its destination set. Copies refused
 there are counted per egress port (see `Queuing and admission`_).
+
+Stream filtering and policing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that has a stream is checked by its stream filter, which is the filter part of
+its TBL_STREAM entry. The checks follow the stream filter, stream gate and flow meter of
+IEEE 802.1Q-2018, clause 8.6.5.1, and run in the order of the decision drops table:
+
+* ``max_sdu`` not zero and the frame length greater than it gives DROP_SDU.
+* ``gate_en`` set and the stream gate ``gate`` closed at the frame's first-byte time gives
+  DROP_GATE_CLOSED.
+* ``meter_en`` set and the meter ``meter`` dropping the frame gives DROP_METER_RED.
+
+The frame length here is the received length without FCS, as in RX_BYTES.
+``oversize_block_en`` blocks the stream after an oversize frame (see `Oversize blocking`_). A frame whose gate is
+open and whose gate entry has an internal priority value (IPV) takes the IPV in place of
+its classified PCP when its class is looked up in PORT_PRIO_MAP. The PCP in the frame's
+tag is not changed by the IPV.
+
+Stream gates
+~~~~~~~~~~~~
+
+There are 256 stream gates. Each gate has an entry in TBL_GATE and a gate control list of
+``count`` entries taken from a shared pool of 1,024 entries (TBL_GATE_LIST), starting at
+pool index ``start``. Pool indices wrap from 1023 to 0. A pool entry holds a gate state
+(``open``, ``ipv_valid``, ``ipv``) and an interval in nanoseconds. A gate whose
+``count`` or ``cycle_time`` is zero has no running list and shows the state of its
+TBL_GATE entry all the time. After reset every gate shows the all-zero state, which is
+closed.
+
+A running list repeats in cycles of ``cycle_time`` nanoseconds. Within a cycle the
+entries run in list order, each for its interval. If the intervals end before the
+cycle does, the last entry's state holds until the cycle ends. An entry that reaches the
+end of the cycle is cut there, and the entries after it are skipped. The state of a gate
+at time ``T`` is the state of the entry in force at ``T``. Entry boundaries are computed
+from the list and never from the engine's progress, so a schedule does not drift.
+
+Gate lists change only at a commit. A gate whose TBL_GATE entry was written in the
+committed staging starts its new list (or shows its new fixed state) at the effective time
+``E``, with its first cycle starting at ``E``. Every other gate keeps running across the
+flip with its current cycle and entry. Pool entries are read from the operational bank
+when the engine reaches them, so software must write the TBL_GATE entry of every gate
+whose pool entries it changes.
+
+A gate that is written in the commit ends its old list at ``E``. Each old cycle that
+starts at ``C`` decides, at ``C``, how it ends:
+
+* If the effective time is known at block time ``C`` (the commit is armed and COMMIT_EFF
+  is valid in the cycle whose block time is ``C`` or earlier) and ``E`` is at most
+  ``C + cycle_time + cycle_ext``, the cycle ends at ``E``. When ``E`` is after
+  ``C + cycle_time`` the cycle is stretched and its last entry holds until ``E``, and
+  otherwise the cycle is cut at ``E``.
+* Otherwise the cycle ends at ``C + cycle_time``, or is cut at ``E`` if ``E`` comes
+  first. A commit armed after its cycle's decision point is therefore always a cut.
+
+A gate with no running list switches from its old fixed state to the new one at ``E``.
+
+A time step (see `Time`_) restarts every running list. From the first cycle in which the
+step is seen until the restart, the gate shows the state it had when the step was seen.
+The restart is a new cycle at the first boundary ``E0 + N * cycle_time`` (``N`` any
+integer, ``E0`` the effective time that started the list) at or after ``Ts + 65,536``,
+where ``Ts`` is the block time of the first cycle with the stepped time. Gates without a
+running list are not affected.
+
+Gate evaluation
+~~~~~~~~~~~~~~~
+
+The lookup stage evaluates the gate of a stream with ``gate_en`` once the stream is
+known, at the frame's first-byte time (the block time of the cycle its first beat was
+accepted). The gate engine serves the 256 gates round robin, one every two cycles, and
+keeps for each gate the two most recent transitions and the next one. The state returned
+is exact when both of these hold:
+
+* Every interval of the running lists is at least 10,000 ns. This includes the last
+  entry of a cycle up to the cycle's end, a cycle shortened by a cut, and the time from
+  ``E`` to the first boundary of the new list.
+* The lookup of the frame starts within 8,192 ns of its first byte. This always holds
+  on ports at 1 Gb/s and 10 Gb/s. At 100 Mb/s the parser needs up to 96 bytes
+  (7,680 ns) for the keys, which leaves 512 ns for the wait in the lookup stage.
+
+Below these limits the schedule itself is still followed, but a transition that comes
+less than 10,000 ns after the previous one can be reported late, and a frame looked up
+more than 8,192 ns after its first byte can be given the state of an earlier entry of its
+gate. No other state is ever reported.
+
+Meters
+~~~~~~
+
+There are 512 two-rate three-color meters after the bandwidth profile algorithm of
+MEF 10.3 for a single flow, as the flow meter of IEEE 802.1Q-2018 clause 8.6.5.1.3
+prescribes. Each meter has a committed bucket (rate ``cir``, size ``cbs``) and an excess
+bucket (rate ``eir``, size ``ebs``), both counted in tokens of 2\ :sup:`-20` byte. Rates
+are in units of 2\ :sup:`-20` byte per nanosecond (7,629.39 bit/s), and sizes in
+bytes. A frame of ``L`` bytes needs ``L * 2^20`` tokens.
+
+A frame reaches its meter when the decision pipeline meters it. Its arrival time ``t`` is
+the block time of that cycle, which is a few cycles after its last beat and later when the
+decision pipeline is backed up. Frames are metered one at a time in decision order, at
+most one a cycle, and each frame sees the buckets left by the frame before it on the same
+meter. Two frames of one meter in consecutive cycles give exactly the result of metering
+them one after the other, and the decision pipeline never waits for a meter. The
+parameters come from the bank of the frame's version.
+
+With ``C`` and ``E`` the bucket contents left by the previous frame at time ``t0``,
+``dt = t - t0`` and ``CBS = cbs * 2^20``, ``EBS = ebs * 2^20``, a frame is metered as
+follows. All values are exact integers.
+
+1. Refill. If ``dt`` is 2\ :sup:`32` ns or more, both buckets are full: ``C' = CBS``,
+   ``E' = EBS``. Otherwise ``S = C + cir * dt``, ``C' = min(S, CBS)``,
+   ``O = max(S - CBS, 0)`` and ``E' = min(E + eir * dt + (coupling ? O : 0), EBS)``.
+2. Color. The frame's input color is yellow if ``color_aware`` is set and the frame's
+   DEI is 1, and green otherwise. DEI is that of the outer tag as received, 0 for an
+   untagged frame. A green frame with ``L * 2^20 <= C'`` is green and takes its tokens
+   from ``C'``. Else a frame with ``L * 2^20 <= E'`` is yellow and takes its tokens from
+   ``E'``. Else it is red and takes no tokens.
+3. Mark all red. If ``mark_red_en`` is set and the meter's mark-all-red flag is set, the
+   frame is red and takes no tokens, whatever step 2 found. A red frame with
+   ``mark_red_en`` set sets the flag.
+4. Outcome. A red frame, and a yellow frame when ``drop_yellow`` is set, is dropped and
+   counted as DROP_METER_RED. A yellow frame that is not dropped leaves with DEI 1 in
+   every tagged copy. A green frame is not changed.
+
+The buckets keep their fractions, so no token is lost to rounding. A meter starts with
+full buckets and a clear flag after reset, and after every commit in whose staging its
+TBL_METER entry was written: the first frame metered after the flip finds ``C' = CBS`` and
+``E' = EBS`` of its own version's parameters, and its ``dt`` does not matter. The flag is
+cleared in no other way. Meters not written in the staging keep their buckets and flag
+across the commit. A frame of a stream whose ``meter_en`` is clear does not touch any
+meter.
+
+Oversize blocking
+~~~~~~~~~~~~~~~~~
+
+Each stream has a blocked flag, clear after reset. A frame of a stream whose
+``oversize_block_en`` is set (in the frame's version) and whose length exceeds a non-zero
+``max_sdu`` sets the flag. While the flag is set, every frame of the stream is dropped as
+DROP_SDU, whatever its length and version. The flag is cleared only at a commit flip that
+changes the stream (see `Recovery and commits`_). A frame sets the flag only if its
+version is still the operational one when it is decided, so an oversize frame of the old
+version decided after a flip is dropped but never sets the flag. A frame decided in the
+flip cycle itself is ordered before the flip.
+
+Sequence generation
+~~~~~~~~~~~~~~~~~~~
+
+Each stream handle has a 16-bit generation counter, which is 0 after reset and is kept
+across commits. A frame of a stream with ``seq_gen_en`` set that is not dropped by the
+VLAN filter, the stream filter, the gate or the meter takes the counter's value as its
+sequence number, and the counter then increments modulo 65,536. Frames take numbers in the
+order in which they leave the decision pipeline. The generated number replaces a received
+one. Such a frame does not go through sequence recovery, even if ``seq_rcvy_en`` is also
+set. The next number is readable as ``gen_seq`` of TBL_RCVY_CNT.
+
+Splitting
+~~~~~~~~~
+
+When a frame's stream has ``split_en`` set, ``split_ports`` is added to its forwarding
+result before the VLAN member set and the ingress port are removed (see `Forwarding`_).
+Every copy of the frame carries the same sequence number, and each copy is edited for its
+own egress port (``rtag_ports`` and the VLAN untagged set).
+
+Sequence recovery
+~~~~~~~~~~~~~~~~~
+
+A frame of a stream with ``seq_rcvy_en`` set and ``seq_gen_en`` clear goes through the
+sequence recovery function of its stream (IEEE 802.1CB, clause 7.4.3). The parameters come
+from the stream's TBL_RCVY entry in the frame's version. Frames of one stream are
+recovered one after the other in the order in which they leave the decision pipeline,
+whatever their ingress ports. A discarded frame is dropped as DROP_SEQ_DISCARD. The
+recovery counters are described with TBL_RCVY_CNT (see `Recovery counter table`_).
+
+A recovery state holds TakeAny, the last accepted number RecovSeqNum, a history of 32
+bits (bit ``i`` set when RecovSeqNum minus ``i`` has been accepted), the reset timer, the
+two latent error timers and the latent error difference. A reset state has TakeAny set
+and every other field zero. Let ``H`` be ``hist_len``, where 0 acts as 1 and values above
+32 act as 32, and let ``P`` be ``latent_paths``, where 0 acts as 1.
+
+A frame without an R-TAG counts TAGLESS. It passes if ``take_no_seq`` is set and is
+discarded otherwise, and it changes nothing else in the state.
+
+For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
+``(n - RecovSeqNum) mod 65,536`` read as a signed 16-bit number (-32,768 to 32,767).
+
+.. list-table:: Vector algorithm (``match_alg`` = 0)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Outcome
+   * - TakeAny set
+     - passes. TakeAny is cleared, RecovSeqNum becomes ``n`` and the history becomes 1.
+   * - ``d >= H`` or ``d <= -H``
+     - discarded and counted ROGUE
+   * - ``-H < d <= 0``, history bit ``-d`` set
+     - discarded (a duplicate)
+   * - ``-H < d < 0``, history bit ``-d`` clear
+     - passes and counts OUT_OF_ORDER. History bit ``-d`` is set.
+   * - ``0 < d < H``
+     - passes. History bits ``H - d`` to ``H - 1`` that are clear are counted in LOST.
+       The history is shifted left by ``d``, bit 0 is set and bits ``H`` and above are
+       cleared. RecovSeqNum becomes ``n``.
+
+.. list-table:: Match algorithm (``match_alg`` = 1)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Outcome
+   * - TakeAny set
+     - passes. TakeAny is cleared and RecovSeqNum becomes ``n``.
+   * - ``d = 0``
+     - discarded
+   * - ``d != 0``
+     - passes, and counts OUT_OF_ORDER if ``d != 1``. RecovSeqNum becomes ``n``.
+
+For frames with an R-TAG, in both algorithms, every passed frame counts PASSED, loads the
+reset timer with ``reset_ticks`` and adds ``P - 1`` to the latent error difference. Every
+discarded frame counts DISCARDED and subtracts 1 from the difference. The difference is a
+signed 16-bit number that saturates at -32,768 and +32,767. Tagless frames count PASSED
+or DISCARDED but leave the difference alone.
+
+With the vector algorithm, a copy that arrives after more than ``65,536 - H`` newer frames
+of its stream reads as a new frame and passes a second time. The largest difference of
+path delays must therefore stay below that many frames.
+
+Recovery timers
+~~~~~~~~~~~~~~~
+
+The reset timeout and the latent error test are driven by a timer sweep. A tick occurs in
+every cycle in which bit 16 of the block time differs from its value in the previous
+cycle, so the tick period ``T`` is 65,536 ns. At each tick the sweep starts a round that
+visits streams 0 to 1023 in increasing order, one visit per stream. A round ends within
+16 us of its tick. A tick that comes while a round is running starts another round as soon
+as it ends, and further ticks in that time are lost. A time step can therefore add or
+remove one round.
+
+A visit acts on the stream's state of the operational version, using the TBL_RCVY entry
+in the operational view. Visits and frames of one stream are applied in pipeline order,
+and which of two nearly simultaneous ones comes first is not specified. A visit does the
+following, in order:
+
+1. Reset timeout. If ``reset_ticks`` is not zero and TakeAny is clear, the state is reset
+   when the reset timer is 1 or less, and RESETS counts. Otherwise the timer is
+   decremented. The state of a stream that was last passed a frame at time ``t`` is
+   therefore reset at the ``reset_ticks``-th visit after ``t``, which is after
+   ``t + (reset_ticks - 1) * T - 16 us`` and no later than ``t + reset_ticks * T + 16 us``,
+   unless a frame passes before. ``reset_ticks`` of 0 disables the timeout. The reset
+   keeps the latent error difference and timers.
+2. Latent error test, if ``latent_en`` is set. When the test timer is 1 or less, the
+   test runs and the timer is loaded with ``latent_period``. Otherwise it is decremented.
+   The test reports a latent error when the magnitude of the difference exceeds
+   ``latent_diff``. A latent error sets IRQ_STATUS bit 2.
+3. Latent error reset, if ``latent_en`` is set. When the latent reset timer is 1 or
+   less, the difference is set to 0, LATENT_RESETS counts and the timer is loaded with
+   ``latent_reset_period``. Otherwise it is decremented.
+
+A reset state has both latent timers at zero, so its first visit tests (and finds a
+difference of zero) and resets the difference. Tests then run every ``latent_period``
+ticks and resets every ``latent_reset_period`` ticks (0 acts as 1 for both).
+
+Recovery and commits
+~~~~~~~~~~~~~~~~~~~~
+
+A stream is changed by a commit when its TBL_STREAM or TBL_RCVY entry was written by a
+WRITE that ended with TST_OK since the previous flip (or since reset), whatever the value
+written. Every stream has two recovery states. For an unchanged stream, frames of both
+versions use the same state, which the flip keeps. For a changed stream, frames of the
+old version keep using the old state until they have drained, and frames of the new
+version use a new state that starts from reset. The state is selected by the version the
+frame recorded at its first byte. From the flip on, the sweep visits only the new state.
+The two copies of one frame whose first bytes straddle the flip can therefore both pass,
+once under each state. The flip also clears the oversize blocked flag of every changed
+stream. Generation counters and recovery counters are not changed by a commit.
+
+A reset of the block resets every recovery state, clears every recovery and generation
+counter and clears every blocked flag.
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
@@ -583,8 +873,9 @@ first beat was accepted.
    * - Inner tag, payload
      - unchanged
 
-The frame's sequence number is the one it was received with, or 0 when it arrived without
-an R-TAG, because sequence generation is not built yet.
+The frame's sequence number is the generated number when its stream has ``seq_gen_en``
+set (see `Sequence generation`_). Otherwise it is the number it was received with, or 0
+when it arrived without an R-TAG.
 
 The length of a copy on the wire is given by ``ct_pkg::copy_len``: the received length,
 minus 4 if a tag is removed, plus 4 if one is inserted, minus 6 if an R-TAG is removed,
@@ -1066,9 +1357,38 @@ READ and LOOKUP.
      - READ, WRITE
      - ``port * 256 + entry``, 0 to 2047
      - ``gcl_entry_t``, 42 bits
+   * - TBL_GATE
+     - 5
+     - READ, WRITE
+     - gate, 0 to 255
+     - ``gate_entry_t``, 89 bits
+   * - TBL_GATE_LIST
+     - 6
+     - READ, WRITE
+     - pool entry, 0 to 1023
+     - ``gate_list_entry_t``, 37 bits
+   * - TBL_METER
+     - 7
+     - READ, WRITE
+     - meter, 0 to 511
+     - ``meter_entry_t``, 92 bits
+   * - TBL_STREAM_CNT
+     - 10
+     - READ
+     - stream handle, 0 to 1023
+     - ``stream_cnt_t``, 192 bits
+   * - TBL_RCVY
+     - 8
+     - READ, WRITE
+     - stream handle, 0 to 1023
+     - ``rcvy_cfg_t``, 77 bits
+   * - TBL_RCVY_CNT
+     - 11
+     - READ
+     - stream handle, 0 to 1023
+     - ``rcvy_cnt_t``, 272 bits
 
-The other table identifiers (TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY,
-TBL_STREAM_CNT, TBL_RCVY_CNT) and any operation not listed for a table end with
+Any operation not listed for a table, and any other table identifier, ends with
 TST_BAD_OP.
 
 Hashing
@@ -1268,8 +1588,7 @@ Stream configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 TBL_STREAM is indexed by stream handle, 0 to 1023, and is all zero after reset. In this
-release ``max_sdu``, ``rewrite_en``, ``rw_da``, ``rw_vid``, ``rw_pcp`` and ``rtag_ports``
-act on frames. The other fields are stored and read back.
+release every field acts on frames.
 
 .. list-table:: ``stream_cfg_t`` (115 bits)
    :header-rows: 1
@@ -1340,6 +1659,167 @@ act on frames. The other fields are stored and read back.
      - 12
      - DATA0[11:0]
 
+Stream gate table
+~~~~~~~~~~~~~~~~~
+
+TBL_GATE is indexed by gate, 0 to 255, and TBL_GATE_LIST by pool entry, 0 to 1023. Both
+take READ and WRITE, are double banked and are all zero after reset. An interval of an
+entry whose gate runs is counted from the entry's start, in nanoseconds.
+
+.. list-table:: ``gate_entry_t`` (89 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``cycle_ext``
+     - 88:57
+     - 32
+     - DATA2[24:0], DATA1[31:25]
+   * - ``cycle_time``
+     - 56:25
+     - 32
+     - DATA1[24:0], DATA0[31:25]
+   * - ``count``
+     - 24:15
+     - 10
+     - DATA0[24:15]
+   * - ``start``
+     - 14:5
+     - 10
+     - DATA0[14:5]
+   * - ``state.open``
+     - 4
+     - 1
+     - DATA0[4]
+   * - ``state.ipv_valid``
+     - 3
+     - 1
+     - DATA0[3]
+   * - ``state.ipv``
+     - 2:0
+     - 3
+     - DATA0[2:0]
+
+``state`` is the gate's state when it has no running list. ``cycle_time`` and
+``cycle_ext`` are in nanoseconds.
+
+.. list-table:: ``gate_list_entry_t`` (37 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``interval``
+     - 36:5
+     - 32
+     - DATA1[4:0], DATA0[31:5]
+   * - ``state.open``
+     - 4
+     - 1
+     - DATA0[4]
+   * - ``state.ipv_valid``
+     - 3
+     - 1
+     - DATA0[3]
+   * - ``state.ipv``
+     - 2:0
+     - 3
+     - DATA0[2:0]
+
+Meter table
+~~~~~~~~~~~
+
+TBL_METER is indexed by meter, 0 to 511, takes READ and WRITE, is double banked and is
+all zero after reset. READ returns the meter's mark-all-red flag in data bit 92
+(DATA2[28]), just above ``meter_entry_t``, in either view.
+
+.. list-table:: ``meter_entry_t`` (92 bits)
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+   * - ``mark_red_en``
+     - 91
+     - 1
+     - DATA2[27]
+   * - ``drop_yellow``
+     - 90
+     - 1
+     - DATA2[26]
+   * - ``color_aware``
+     - 89
+     - 1
+     - DATA2[25]
+   * - ``coupling``
+     - 88
+     - 1
+     - DATA2[24]
+   * - ``ebs``
+     - 87:68
+     - 20
+     - DATA2[23:4]
+   * - ``cbs``
+     - 67:48
+     - 20
+     - DATA2[3:0], DATA1[31:16]
+   * - ``eir``
+     - 47:24
+     - 24
+     - DATA1[15:0], DATA0[31:24]
+   * - ``cir``
+     - 23:0
+     - 24
+     - DATA0[23:0]
+
+Per-stream counters
+~~~~~~~~~~~~~~~~~~~
+
+TBL_STREAM_CNT is indexed by stream handle, 0 to 1023, and takes READ only. The view bit
+is ignored. READ returns six 32-bit counters of the stream filter, which wrap and are
+cleared by reset only. A frame counts in them when it has a stream and is not dropped by
+the ingress VLAN filter.
+
+.. list-table:: ``stream_cnt_t`` (192 bits)
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Position
+     - Counts frames of the stream
+   * - ``red``
+     - DATA5
+     - dropped by the meter (DROP_METER_RED)
+   * - ``not_passing_sdu``
+     - DATA4
+     - that failed the maximum SDU check (DROP_SDU)
+   * - ``passing_sdu``
+     - DATA3
+     - that passed the maximum SDU check
+   * - ``not_passing``
+     - DATA2
+     - that passed the SDU check and found the gate closed (DROP_GATE_CLOSED)
+   * - ``passing``
+     - DATA1
+     - that passed the SDU check and the gate
+   * - ``matching``
+     - DATA0
+     - all
+
+A READ returns for each counter a value it had between the command's start and its end.
+The six values of one READ come from one cycle, so ``matching`` equals
+``passing_sdu + not_passing_sdu`` and ``passing_sdu`` equals
+``passing + not_passing`` in every response (modulo 2\ :sup:`32`).
+
+TBL_FDB (static entries), TBL_VLAN, TBL_STREAM, TBL_GATE, TBL_GATE_LIST and TBL_METER, the
+port registers and MAX_FRAME_LEN.
 Gate control list table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1390,14 +1870,125 @@ TST_BAD_INDEX. Only the first PORT_GCL_LEN entries of a port are used, see
      - (reserved)
      - unchanged, as GCL_SET_GATES
 
+Recovery parameter table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+TBL_RCVY is indexed by stream handle, 0 to 1023, and is all zero after reset. It holds the
+parameters of the stream's sequence recovery (see `Sequence recovery`_ and
+`Recovery timers`_). It is banked like TBL_STREAM, and a WRITE marks the stream as changed
+at the next flip.
+
+.. list-table:: ``rcvy_cfg_t`` (77 bits)
+   :header-rows: 1
+   :widths: 22 12 8 20 38
+
+   * - Field
+     - Entry bits
+     - Width
+     - TBL_DATA position
+     - Meaning
+   * - ``latent_paths``
+     - 76:73
+     - 4
+     - DATA2[12:9]
+     - number of member streams (paths), 0 acts as 1
+   * - ``latent_en``
+     - 72
+     - 1
+     - DATA2[8]
+     - latent error detection enable
+   * - ``take_no_seq``
+     - 71
+     - 1
+     - DATA2[7]
+     - frames without an R-TAG pass
+   * - ``hist_len``
+     - 70:65
+     - 6
+     - DATA2[6:1]
+     - vector history length, 1 to 32
+   * - ``match_alg``
+     - 64
+     - 1
+     - DATA2[0]
+     - 0 vector algorithm, 1 match algorithm
+   * - ``latent_reset_period``
+     - 63:48
+     - 16
+     - DATA1[31:16]
+     - ticks between latent error resets
+   * - ``latent_period``
+     - 47:32
+     - 16
+     - DATA1[15:0]
+     - ticks between latent error tests
+   * - ``latent_diff``
+     - 31:16
+     - 16
+     - DATA0[31:16]
+     - largest difference that is not a latent error
+   * - ``reset_ticks``
+     - 15:0
+     - 16
+     - DATA0[15:0]
+     - reset timeout in ticks of 65,536 ns, 0 disables it
+
+Recovery counter table
+~~~~~~~~~~~~~~~~~~~~~~
+
+TBL_RCVY_CNT is indexed by stream handle, 0 to 1023, and answers READ only, with the view
+bit ignored. It returns the stream's recovery counters and its next generated sequence
+number. The counters are 32 bits wide, wrap, and are cleared only by a reset. Counter
+``k`` is in TBL_DATA\ *k*, and ``gen_seq`` is in DATA8[15:0].
+
+.. list-table:: ``rcvy_cnt_t`` (272 bits)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Word
+     - Field
+     - Counts, per stream
+   * - 0
+     - ``passed``
+     - frames passed by recovery, tagless frames included
+   * - 1
+     - ``discarded``
+     - frames discarded by recovery (DROP_SEQ_DISCARD), rogue and tagless ones included
+   * - 2
+     - ``out_of_order``
+     - passed frames that were out of order
+   * - 3
+     - ``rogue``
+     - frames discarded by the vector algorithm as outside the history
+   * - 4
+     - ``lost``
+     - numbers that left the vector history without being received
+   * - 5
+     - ``tagless``
+     - frames without an R-TAG
+   * - 6
+     - ``resets``
+     - resets by the reset timeout (not by commits or the block reset)
+   * - 7
+     - ``latent_resets``
+     - latent error resets
+   * - 8
+     - ``gen_seq``
+     - the next generated sequence number (16 bits)
+
+A frame that passes recovery and is then dropped as DROP_NO_DEST is counted in
+``passed``. These invariants hold per stream once the block is idle, before any counter
+wraps: ``passed`` plus ``discarded`` equals the frames that reached recovery, and the sum
+of ``discarded`` over all streams equals the sum of DROP_SEQ_DISCARD over all ports.
+
 Commit
 ------
 
 Software stages changes in the admin views: the tables TBL_SID (results and key validity),
-TBL_FDB (static entries), TBL_VLAN, TBL_STREAM and TBL_GCL, the port registers and
-MAX_FRAME_LEN. How each gate control list changes at the effective time is given in
-`Commit of a list`_.
-It then writes COMMIT_TIME and COMMIT_CYCLE and sets ARM in COMMIT_CTRL.
+TBL_FDB (static entries), TBL_VLAN, TBL_STREAM, TBL_RCVY, TBL_GATE, TBL_GATE_LIST,
+TBL_METER and TBL_GCL, the port registers and MAX_FRAME_LEN. It then writes COMMIT_TIME
+and COMMIT_CYCLE and sets ARM in COMMIT_CTRL. How each gate control list changes at the
+effective time is given in `Commit of a list`_.
 
 The engine decides an ARM with a lead of 4,000 ns, taking ``now`` as the block time of
 the setup phase of the ARM write. If a table command is busy at the ARM write, the commit
@@ -1450,7 +2041,9 @@ step delays the flip.
 Counters
 --------
 
-Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e``.
+Each port has 20 counters that wrap. RX_BYTES and TX_BYTES are 64 bits wide, and the
+others 32 bits. The index ``i`` is ``port_cnt_e``, and indices 20 and 21 hold the high
+words of the byte counters.
 
 .. list-table:: Per-port counters
    :header-rows: 1
@@ -1491,13 +2084,13 @@ Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e`
      - frames longer than their stream's maximum SDU
    * - 10
      - DROP_GATE_CLOSED
-     - frames refused by a closed stream gate (not built, stays 0)
+     - frames refused by a closed stream gate
    * - 11
      - DROP_METER_RED
-     - frames marked red by a meter (not built, stays 0)
+     - frames dropped by their meter (red, or yellow with ``drop_yellow``)
    * - 12
      - DROP_SEQ_DISCARD
-     - frames discarded by sequence recovery (not built, stays 0)
+     - frames discarded by sequence recovery
    * - 13
      - TX_ENQUEUED
      - copies admitted to a queue of this egress port
@@ -1519,8 +2112,18 @@ Each port has 20 counters of 32 bits that wrap. The index ``i`` is ``port_cnt_e`
    * - 19
      - LEARN_FAIL
      - learns from this ingress port that found no slot
+   * - 20
+     - RX_BYTES_HI
+     - bits 63:32 of RX_BYTES, as latched by the last read of index 1
+   * - 21
+     - TX_BYTES_HI
+     - bits 63:32 of TX_BYTES, as latched by the last read of index 18
 
-Indices 0 to 12 and 19 count on the ingress port, 13 to 18 on the egress port. Events in
+Indices 0 to 12 and 19 count on the ingress port, 13 to 18 on the egress port. A read of
+index 1 returns bits 31:0 of RX_BYTES and latches bits 63:32 of the same cycle's value,
+which index 20 returns until the next read of index 1 on that port. Index 18 and index 21
+work the same way for TX_BYTES. The latches are 0 after reset, and a read of a high word
+changes nothing. Events in
 the same cycle are all counted. RX_BYTES adds at most 4,095 per frame. A reset clears
 every counter, and counters read during the initialization sweep return their current
 counts. These invariants hold once the block is idle, before any
@@ -1579,6 +2182,27 @@ Concurrent requests
    * - APB write against a commit flip
      - Admin writes are refused while armed, so the flip loads only values written before
        the ARM.
+   * - Two frames of one meter in consecutive cycles
+     - They are metered one after the other in decision order, the second with the
+       buckets left by the first.
+   * - TBL_STREAM_CNT READ against frame events
+     - The six counters of the response come from one cycle, before or after each event.
+   * - Byte counter low-word read against a byte event
+     - The returned low word and the latched high word come from the same cycle.
+   * - Commit flip against a meter update
+     - A written meter's first frame metered after the flip starts from full buckets. A
+       frame metered in the flip cycle or earlier still updates the old buckets.
+   * - Two frames of one stream from two ports
+     - They are recovered in the order the decision pipeline takes them, which is free
+       between ports. Two copies of one sequence number never both pass under one state.
+   * - Recovery timer visit against a frame of the same stream
+     - Applied in pipeline order, either first. The reset timeout bounds in
+       `Recovery timers`_ include this.
+   * - TBL_RCVY_CNT read against recovery of a frame
+     - The read returns the counters before or after the frame.
+   * - Commit flip against frames of a changed stream in flight
+     - Each frame is recovered against the state of its own version (see
+       `Recovery and commits`_).
    * - TBL_GCL command against the list engines
      - The engines take the list RAMs first, and a command waits for a free cycle. A READ
        of the operational view returns the entry as it is used.
@@ -1589,29 +2213,16 @@ Concurrent requests
 Features not built yet
 ----------------------
 
-Credit-based shapers, the per-class maximum SDU, stream gates, meters, sequence generation,
-sequence recovery and splitting are not built in this release. Their table identifiers
-answer every operation with TST_BAD_OP, their stream configuration bits (``gate_en``,
-``meter_en``, ``seq_gen_en``, ``seq_rcvy_en``, ``split_en``, ``oversize_block_en``) have no
-effect, their counters (DROP_OVERRUN among them) stay at zero and IRQ_STATUS bit 2 is never
-set. Strict priority alone selects among the eligible classes of a stream.
+Credit-based shapers, the per-class maximum SDU, stream gates, meters, per-stream counters,
+64-bit byte counters, sequence generation, sequence recovery, splitting and oversize
+blocking are specified above but not built in this release. Their table identifiers
+answer every operation with TST_BAD_OP, their registers are not in the register map (an
+access ends with ``pslverr_o``), their stream configuration bits have no effect, their
+counters (DROP_OVERRUN among them) stay at zero and IRQ_STATUS bit 2 is never set. Strict
+priority alone selects among the eligible classes of a stream.
 
 When the per-class maximum SDU is built, each queue head is checked against the limit in
 force when the frame becomes head and again after every flip. A frame that is too long is
 discarded at the head, its cells are freed through the normal completion path, and it is
 counted as DROP_OVERRUN, so a long frame queued before a commit never blocks its class
 behind a short new window.
-
-Rules for the stream gates, meters and recovery
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These rules bind those units when they are built.
-
-* A stream gate is evaluated at the frame's first-byte time, and its state and internal
-  priority value travel with the frame.
-* A frame waits while its meter's update from an earlier frame is in flight.
-* A stream changed by a commit keeps separate old and new recovery states until its
-  old-version frames have drained. The state is selected by the frame's recorded version,
-  and the new one starts from reset. Unchanged streams keep their state.
-  The two copies of one frame whose first bytes straddle the flip can therefore both pass,
-  once under each state.
