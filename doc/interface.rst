@@ -2030,9 +2030,9 @@ Commit
 
 Software stages changes in the admin views: the tables TBL_SID (results and key validity),
 TBL_FDB (static entries), TBL_VLAN, TBL_STREAM, TBL_RCVY, TBL_GATE, TBL_GATE_LIST,
-TBL_METER and TBL_GCL, the port registers and MAX_FRAME_LEN. How each gate control list changes at the effective time is given in
-`Commit of a list`_.
-It then writes COMMIT_TIME and COMMIT_CYCLE and sets ARM in COMMIT_CTRL.
+TBL_METER and TBL_GCL, the port registers and MAX_FRAME_LEN. It then writes COMMIT_TIME
+and COMMIT_CYCLE and sets ARM in COMMIT_CTRL. How each gate control list changes at the
+effective time is given in `Commit of a list`_.
 
 The engine decides an ARM with a lead of 4,000 ns, taking ``now`` as the block time of
 the setup phase of the ARM write. If a table command is busy at the ARM write, the commit
@@ -2260,14 +2260,13 @@ Concurrent requests
 Features not built yet
 ----------------------
 
-Gate control lists, hold, the guard band, credit-based shapers, the per-class maximum SDU,
-stream gates, meters, per-stream counters, 64-bit byte counters, sequence generation,
-sequence recovery, splitting and oversize blocking are specified above but not built in
-this release. Their table identifiers answer every operation with TST_BAD_OP, their
-registers are not in the register map (an access ends with ``pslverr_o``), their stream
-configuration bits have no effect,
-their counters stay at zero, IRQ_STATUS bit 2 is never set and ``hold_o`` is low. Every
-class gate is open, and strict priority alone selects among the classes of a stream.
+Credit-based shapers, the per-class maximum SDU, stream gates, meters, per-stream counters,
+64-bit byte counters, sequence generation, sequence recovery, splitting and oversize
+blocking are specified above but not built in this release. Their table identifiers
+answer every operation with TST_BAD_OP, their registers are not in the register map (an
+access ends with ``pslverr_o``), their stream configuration bits have no effect, their
+counters (DROP_OVERRUN among them) stay at zero and IRQ_STATUS bit 2 is never set. Strict
+priority alone selects among the eligible classes of a stream.
 
 When the per-class maximum SDU is built, each queue head is checked against the limit in
 force when the frame becomes head and again after every flip. A frame that is too long is
