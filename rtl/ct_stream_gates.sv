@@ -265,6 +265,7 @@ module ct_stream_gates
 
   // engine registers
   logic live_read_q;
+  logic switch_read_q;
   logic ver_read_q;
   record_t rec_q;
   gate_entry_t cur_q;
@@ -302,11 +303,11 @@ module ct_stream_gates
   assign has_list_new = (new_q.count != '0) && (new_q.cycle_time != '0);
 
   always_comb begin
-    integrate = switch_q[gate_q] && live_read_q;
-    prefetch = switch_q[gate_q] && !live_read_q && !first_ready_q[gate_q];
+    integrate = switch_read_q && live_read_q;
+    prefetch = switch_read_q && !live_read_q && !first_ready_q[gate_q];
     advance = !integrate && (rec_q.view.t2 != NEVER) && (now_i >= due_q);
 
-    applies = switch_q[gate_q] && !live_read_q;
+    applies = switch_read_q && !live_read_q;
     known = pending_q && (known_q <= rec_q.cycle_start);
     stretch = applies && known && (commit_eff_i <= stretch_end_q);
     cut = applies && (commit_eff_i < normal_end_q);
@@ -412,6 +413,7 @@ module ct_stream_gates
       state_q <= ST_INIT;
       gate_q <= '0;
       live_read_q <= 1'b0;
+      switch_read_q <= 1'b0;
       ver_read_q <= 1'b0;
       rec_q <= '0;
       cur_q <= '0;
@@ -450,8 +452,11 @@ module ct_stream_gates
           end
         end
 
+        // the commit flags are sampled with the parameter read, so a visit decides on one view
+        // even when a flip or the next arm lands in the middle of it
         ST_READ: begin
           live_read_q <= live_q;
+          switch_read_q <= switch_q[gate_q];
           ver_read_q <= ver_i;
           state_q <= ST_PARAMS;
         end

@@ -203,13 +203,13 @@
   function automatic time_t pick_eff(input time_t low, input int unsigned spread);
     time_t eff, since;
     bit good;
-    for (int attempt = 0; attempt < 200; attempt++) begin
+    for (int attempt = 0; attempt < 1000; attempt++) begin
       eff = low + time_t'($urandom_range(spread));
       good = 1;
       for (int g = 0; g < NUM_GATES; g++) begin
         if (gate_staged[g]) begin
           void'(model_gate(g, eff - 1, since));
-          if ((eff - since < 12500) && (since != 0)) good = 0;
+          if ((eff - since < 12000) && (since != 0)) good = 0;
         end
       end
       if (good) return eff;
@@ -275,7 +275,7 @@
     write_pool(901, '{interval: 32'd20000, state: gs(0, 1, 1)});
     write_gate(5, '{cycle_ext: '0, cycle_time: 32'd50000, count: 10'd2, start: 10'd900,
                     state: gs(0, 0, 0)});
-    eff = pick_eff(now + 150000, 20000);
+    eff = pick_eff(now + 150000, 60000);
     gate_commit(eff);
     run_for(300000);
 
@@ -284,7 +284,7 @@
       write_random_list(round % 4, 300 + 20 * round, 1 + round % 4, 12000, round % 2);
       write_gate(4, '{cycle_ext: '0, cycle_time: '0, count: '0, start: '0,
                       state: gs(round % 2, 0, 0)});
-      gate_commit(pick_eff(now + 4100, 30000));
+      gate_commit(pick_eff(now + 4100, 60000));
       run_for(150000 + $urandom_range(100000));
     end
     gate_queries_on = 0;
