@@ -479,7 +479,7 @@ module tb_frer;
   end
 
   initial begin
-    #200ms;
+    #2ms;
     $display("ERROR watchdog");
     $fatal(1, "watchdog");
   end
