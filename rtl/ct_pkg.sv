@@ -67,6 +67,11 @@ package ct_pkg;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
   localparam int unsigned COMMIT_LEAD_NS = 4000;
   localparam int unsigned EGRESS_LEAD_CYCLES = 16;
+  localparam int unsigned EGRESS_LEAD_NS = 64;
+  localparam int unsigned GCL_RESTART_LEAD_NS = 1000;
+  localparam int unsigned GUARD_MARGIN_NS = 16;
+  localparam int unsigned GCL_LEN_W = GCL_AW + 1;
+  localparam int unsigned HOLD_ADV_W = 12;
 
   // register and table access
   localparam int unsigned APB_AW = 16;
@@ -74,7 +79,7 @@ package ct_pkg;
   localparam int unsigned TBL_WORDS = 16;
   localparam int unsigned TBL_DATA_W = TBL_WORDS * 32;
   localparam int unsigned TBL_INDEX_W = 16;
-  localparam int unsigned NUM_PORT_CNT = 20;
+  localparam int unsigned NUM_PORT_CNT = 22;
   localparam int unsigned CNT_W = 32;
 
   localparam logic [15:0] ETH_TPID_CTAG = 16'h8100;
@@ -154,7 +159,9 @@ package ct_pkg;
     CNT_TX_EXPRESS       = 5'd16,
     CNT_TX_PREEMPT       = 5'd17,
     CNT_TX_BYTES         = 5'd18,
-    CNT_LEARN_FAIL       = 5'd19
+    CNT_LEARN_FAIL       = 5'd19,
+    CNT_RX_BYTES_HI      = 5'd20,
+    CNT_TX_BYTES_HI      = 5'd21
   } port_cnt_e;
 
   // stream identification key types, in falling precedence; null and active destination
@@ -284,6 +291,29 @@ package ct_pkg;
     logic       oversize_block_en;
     len_t       max_sdu;
   } stream_cfg_t;
+
+  // gate control list entry, one per port and index, in TBL_GCL
+  typedef enum logic [1:0] {
+    GCL_SET_GATES       = 2'd0,
+    GCL_SET_AND_HOLD    = 2'd1,
+    GCL_SET_AND_RELEASE = 2'd2,
+    GCL_RESERVED        = 2'd3
+  } gcl_op_e;
+
+  typedef struct packed {
+    gcl_op_e           op;
+    logic [NUM_TC-1:0] gates;
+    logic [31:0]       interval;
+  } gcl_entry_t;
+
+  // list and hold registers of a port, banked like port_cfg_t
+  typedef struct packed {
+    logic [GCL_LEN_W-1:0]  gcl_len;
+    logic [31:0]           cycle_time;
+    logic [31:0]           cycle_ext;
+    logic [HOLD_ADV_W-1:0] hold_adv;
+    logic [HOLD_ADV_W-1:0] rel_adv;
+  } sched_cfg_t;
 
   // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
   typedef struct packed {
@@ -524,6 +554,40 @@ package ct_pkg;
     logic ipv_valid;
     pcp_t ipv;
   } gate_state_t;
+
+  // stream gate and its list entries, meter parameters and per-stream counters
+  typedef struct packed {
+    logic [31:0] cycle_ext;
+    logic [31:0] cycle_time;
+    logic [9:0]  count;
+    logic [9:0]  start;
+    gate_state_t state;
+  } gate_entry_t;
+
+  typedef struct packed {
+    logic [31:0] interval;
+    gate_state_t state;
+  } gate_list_entry_t;
+
+  typedef struct packed {
+    logic        mark_red_en;
+    logic        drop_yellow;
+    logic        color_aware;
+    logic        coupling;
+    logic [19:0] ebs;
+    logic [19:0] cbs;
+    logic [23:0] eir;
+    logic [23:0] cir;
+  } meter_entry_t;
+
+  typedef struct packed {
+    cnt_t red;
+    cnt_t not_passing_sdu;
+    cnt_t passing_sdu;
+    cnt_t not_passing;
+    cnt_t passing;
+    cnt_t matching;
+  } stream_cnt_t;
 
   // meter request from the decision pipeline, in decision order
   typedef struct packed {
