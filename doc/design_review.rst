@@ -72,8 +72,8 @@ DR-19 concern schedules and recovery state across a commit.
        the flow overtake it.
      - Every byte edit binds at the first byte in. A class that changes stream waits until
        its frame in progress on the old stream has ended.
-     - dv/unit/tx (class order across a preemption change); edit binding across a
-       commit: planned test commit_edit_binding
+     - dv/unit/tx (class order across a preemption change); commit_edit_binding,
+       commit_under_traffic
    * - DR-8
      - high
      - A past commit time lands on a boundary 16 cycles away, too close for the
@@ -171,3 +171,38 @@ DR-19 concern schedules and recovery state across a commit.
        correction, is a time step, and every schedule restarts from the new time.
      - step detection built and covered by ``tb_ct_time`` (16 ns normal, 17 ns a step);
        schedule restart not built yet; planned test: gcl_time_step_forward
+   * - DR-20
+     - high
+     - Random source addresses are learned under traffic. Neither learning nor INSERT
+       moves a resident key, so the first learn fails at about 2,700 to 3,400 entries, a
+       third of the 8,192 slots, and frames to the refused addresses flood.
+     - The learning engine relocates a resident key to a free slot among its own other
+       candidates, so that the first refusal of random learning comes at no less than 85%
+       of the slots (6,964 entries). Lookups must find a moved key throughout.
+     - learn_relocation (known failure until relocation is built)
+   * - DR-21
+     - medium
+     - Reset in mid-traffic had no passing top-level test. After the reset the tables are
+       empty and the traffic kept in the MAC queues floods into 1G ports above their line
+       rate, so the test failed on queue-full drops and showed nothing about reset.
+     - The test sends unicast between ports of equal speed at line rate, stops refilling
+       when ``ready_o`` rises and allows no loss. Resets also land while a commit is armed,
+       while it syncs and while a table command runs.
+     - reset_mid_traffic
+   * - DR-22
+     - high
+     - No top-level test commits while frames flow. A frame whose first byte precedes the
+       flip but whose decision follows it, or a sync that starts while such a frame is
+       still deciding, would be edited by the wrong version unnoticed.
+     - Commits under full load on all eight ports check every copy against the version of
+       its first byte. Frames straddle the flip on every port, and a frame from a
+       100 Mb/s MAC that outlasts the sync checks that the commit completes only after it.
+     - commit_under_traffic (three seeds), commit_edit_binding
+   * - DR-23
+     - medium
+     - scapy frames and tshark decoding checked only the reference model, so the switch's
+       egress bytes were never parsed by an independent decoder.
+     - scapy pcaps with frames of every stream identification method are fed into the
+       receive ports, every egress stream is written to a pcap, and tshark's decode of
+       every header field is compared with the model's prediction.
+     - pcap_tshark

@@ -6,11 +6,11 @@ self-checking Verilator testbench under ``dv/unit``. The top-level testbench und
 ``dv/tb`` drives all eight MAC client interfaces, the APB port and the PTP time, and
 compares every output frame and counter with the transaction-level reference model in
 ``dv/model``, which is written from the specification. Assertions are on in every run.
-The pcap flow has its pieces in place but is not yet part of ``make test``: scapy writes
-input frames as pcap files (``dv/tests/cases/gen_frames.py``), the model writes the
-expected headers, and tshark decodes the output pcaps as an independent header parser
-(``dv/tools/tshark_check.py``). Expected values come from the model or from an
-independent reference inside a unit testbench, never from the design.
+In the pcap flow scapy writes input frames as pcap files (``dv/tests/cases/gen_frames.py``),
+the model writes the expected headers of every egress frame, and tshark decodes the egress
+pcaps as an independent header parser (``dv/tools/tshark_check.py``). The flow runs both on
+the model alone and through the switch (pcap_tshark). Expected values come from the model or
+from an independent reference inside a unit testbench, never from the design.
 
 Top-level tests
 ---------------
@@ -55,8 +55,12 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - random traffic between learned hosts with random gaps and random egress
        backpressure on both streams (three seeds)
    * - reset_mid_traffic
-     - reset with frames open on every port in both directions, an APB access in the
-       first cycle after release, the aborted fragment, then traffic again (DR-10)
+     - four resets in line-rate unicast on all ports with frames open on receive and on
+       both egress streams, one plain, one with a commit armed, one while the commit syncs
+       and one while a table command runs. After each: an APB access in the first cycle
+       after release, a table read held by the sweep, the aborted fragment, every cell
+       free, every counter, register and table at its reset state, and no loss (DR-10,
+       DR-21)
    * - random_initial_state
      - every flop and RAM starts from a random value (``+verilator+rand+reset+2``) and
        the block still comes out of reset known and passes traffic
@@ -75,6 +79,26 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        mid-frame (DR-3)
    * - target_load_64, target_load_1518
      - full line rate on all eight ports at reduced frame counts (target 1)
+   * - commit_under_traffic
+     - six random commits under line-rate traffic on all eight ports, each changing VLAN
+       tagging, priority maps, preemption status, stream identification entries and stream
+       edits. Every copy is checked against the version of its first byte, with no loss
+       or duplication (three seeds, DR-7, DR-22)
+   * - commit_edit_binding
+     - frames queued behind a stalled port keep the tagging, R-TAG and rewrite of their
+       version across a commit, in both directions. Frames whose first beats fall on both
+       sides of the flip take their own version, and the commit completes only after the
+       last beat of a 100 Mb/s frame of the old version (DR-7, DR-22)
+   * - learn_relocation
+     - random addresses are learned under traffic up to 85% of the forwarding database
+       (6,964 entries) while frames go to the addresses learned so far. No learn may fail
+       and no frame to a learned address may flood (DR-20)
+   * - pcap_tshark
+     - scapy pcaps of untagged, single- and double-tagged frames, R-TAGs, IPv4 and IPv6
+       with UDP and TCP, and streams of every identification method (null, source MAC and
+       VLAN, active destination with rewrite, IPv4 and IPv6 with UDP ports) go through the
+       switch. tshark decodes every egress frame and each header field is compared with
+       the model (DR-23)
 
 Every traffic test ends with the same checks: every frame predicted by the model has left
 on the right port and stream in flow order and nothing else has, all 160 counters equal
@@ -198,9 +222,6 @@ specification already gives for them.
 
    * - Test
      - Case
-   * - commit_edit_binding
-     - a queued frame keeps the tagging of its first-byte version when a commit changes
-       its port's untagged set (DR-7)
    * - commit_random_load
      - 200 random commits under full load, each effective in its cycle on every port, no
        loss or duplication on unchanged streams (target 4)

@@ -39,7 +39,8 @@ class ct_scoreboard;
   function bit open_output(string dir);
     csv_fd = $fopen({dir, "/expected.csv"}, "w");
     if (csv_fd == 0) return 0;
-    $fdisplay(csv_fd, "port,index,length,da,sa,tags,vid,pcp,dei,rtag,seq");
+    $fdisplay(csv_fd, "%s%s", "port,index,length,da,sa,tags,vid,pcp,dei,rtag,seq,",
+              "inner_vid,ip,src_ip,dst_ip,dscp,protocol,l4,src_port,dst_port");
     for (int p = 0; p < NUM_PORTS; p++) begin
       rx_pcap[p] = new();
       tx_pcap[p] = new();
@@ -86,14 +87,19 @@ class ct_scoreboard;
     model.count(c.out_port, CNT_TX_ENQUEUED, 0, -1);
   endfunction
 
+  // the layer-3 and layer-4 columns come from the model's parse of the predicted bytes
   function void write_csv(int port, int index, ct_copy c, int length);
+    ct_hdr_t h;
     if (csv_fd == 0) return;
     if (c == null) begin
-      $fdisplay(csv_fd, "%0d,%0d,%0d,unexpected,,,,,,,", port, index, length);
+      $fdisplay(csv_fd, "%0d,%0d,%0d,unexpected,,,,,,,,,,,,,,,,", port, index, length);
       return;
     end
-    $fdisplay(csv_fd, "%0d,%0d,%0d,%012x,%012x,%0d,%0d,%0d,%0d,%0d,%0d", port, index,
-              c.bytes.size(), c.da, c.sa, c.tags, c.vid, c.pcp, c.dei, c.rtag, c.seq);
+    h = ct_frame::parse(c.bytes);
+    $fdisplay(csv_fd, "%0d,%0d,%0d,%012x,%012x,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%032x,%032x,%0d,%0d,%0d,%0d,%0d",
+              port, index, c.bytes.size(), c.da, c.sa, c.tags, c.vid, c.pcp, c.dei, c.rtag, c.seq,
+              (h.tags > 1) ? h.vid[1] : 0, h.ip_valid ? (h.ipv6 ? 6 : 4) : 0, h.src_ip, h.dst_ip,
+              h.dscp, h.protocol, h.l4_valid, h.src_port, h.dst_port);
   endfunction
 
   // a frame completed on an egress stream; returns 0 on a mismatch

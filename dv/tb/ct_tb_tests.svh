@@ -15,6 +15,10 @@
 `include "ct_test_tx_two_contexts.sv"
 `include "ct_test_target_load.sv"
 `include "ct_test_learn_burst.sv"
+`include "ct_test_commit_under_traffic.sv"
+`include "ct_test_commit_edit_binding.sv"
+`include "ct_test_learn_relocation.sv"
+`include "ct_test_pcap_tshark.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -36,6 +40,10 @@ task automatic run_test(input string name);
     "target_load_64": test_target_load_64();
     "target_load_1518": test_target_load_1518();
     "learn_burst": test_learn_burst();
+    "commit_under_traffic": test_commit_under_traffic();
+    "commit_edit_binding": test_commit_edit_binding();
+    "learn_relocation": test_learn_relocation();
+    "pcap_tshark": test_pcap_tshark();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

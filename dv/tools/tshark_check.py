@@ -3,12 +3,15 @@
 expected.csv.
 
 The folder holds tx_p<port>.pcap, written in the order frames left each port, and
-expected.csv with one row per frame in the same order. The exit status is 1 on any
-difference and 2 if a file or tshark is missing.
+expected.csv with one row per frame in the same order. Every header field in the file is
+compared: addresses, VLAN tags, R-TAG, IPv4 or IPv6 addresses, DSCP and protocol, and the
+UDP or TCP ports. The exit status is 1 on any difference and 2 if a file or tshark is
+missing.
 """
 
 import argparse
 import csv
+import ipaddress
 import os
 import shutil
 import subprocess
@@ -30,6 +33,18 @@ FIELDS = (
     "ieee8021ad.priority",
     "ieee8021ad.dei",
     "rtag.seqno",
+    "ip.src",
+    "ip.dst",
+    "ip.dsfield.dscp",
+    "ip.proto",
+    "ipv6.src",
+    "ipv6.dst",
+    "ipv6.tclass.dscp",
+    "ipv6.nxt",
+    "udp.srcport",
+    "udp.dstport",
+    "tcp.srcport",
+    "tcp.dstport",
 )
 
 # dissectors that would read payload bytes as further headers
@@ -64,6 +79,19 @@ def count(value):
     return len(value.split("|")) if value else 0
 
 
+def nth(value, index):
+    values = value.split("|") if value else []
+    return values[index] if index < len(values) else ""
+
+
+def number(value):
+    """A decimal or 0x-prefixed field, or None when tshark left it empty."""
+    value = first(value)
+    if not value:
+        return None
+    return int(value, 0)
+
+
 def summarize(values):
     """The fields the model predicts, from tshark's view of one frame."""
     outer_type = int(first(values["eth.type"]), 16) if values["eth.type"] else 0
@@ -89,6 +117,30 @@ def summarize(values):
         summary["vid"] = int(first(values[prefix + ".id"]))
         summary["pcp"] = int(first(values[prefix + ".priority"]))
         summary["dei"] = flag(values[prefix + ".dei"])
+
+    # the inner tag is the next value of either tag field
+    summary["inner_vid"] = None
+    if tags > 1:
+        if prefix == "ieee8021ad":
+            inner = first(values["vlan.id"]) or nth(values["ieee8021ad.id"], 1)
+        else:
+            inner = nth(values["vlan.id"], 1) or first(values["ieee8021ad.id"])
+        summary["inner_vid"] = int(inner) if inner else None
+
+    summary["ip"] = 0
+    if values["ip.src"]:
+        summary.update(ip=4, src_ip=ipaddress.ip_address(first(values["ip.src"])),
+                       dst_ip=ipaddress.ip_address(first(values["ip.dst"])),
+                       dscp=number(values["ip.dsfield.dscp"]),
+                       protocol=number(values["ip.proto"]))
+    elif values["ipv6.src"]:
+        summary.update(ip=6, src_ip=ipaddress.ip_address(first(values["ipv6.src"])),
+                       dst_ip=ipaddress.ip_address(first(values["ipv6.dst"])),
+                       dscp=number(values["ipv6.tclass.dscp"]),
+                       protocol=number(values["ipv6.nxt"]))
+    layer4 = "udp" if values["udp.srcport"] else "tcp" if values["tcp.srcport"] else None
+    summary["src_port"] = number(values[layer4 + ".srcport"]) if layer4 else None
+    summary["dst_port"] = number(values[layer4 + ".dstport"]) if layer4 else None
     return summary
 
 
@@ -126,6 +178,23 @@ def compare(port, index, want, got):
         ]
     if int(want["rtag"]):
         checks.append(("seq", int(want["seq"]), got["seq"]))
+    if int(want["tags"]) > 1:
+        checks.append(("inner_vid", int(want["inner_vid"]), got["inner_vid"]))
+    checks.append(("ip", int(want["ip"]), got["ip"]))
+    if int(want["ip"]) and got["ip"] == int(want["ip"]):
+        address = ipaddress.IPv4Address if int(want["ip"]) == 4 else ipaddress.IPv6Address
+        width = 32 if int(want["ip"]) == 4 else 128
+        checks += [
+            ("src_ip", address(int(want["src_ip"], 16) & ((1 << width) - 1)), got["src_ip"]),
+            ("dst_ip", address(int(want["dst_ip"], 16) & ((1 << width) - 1)), got["dst_ip"]),
+            ("dscp", int(want["dscp"]), got["dscp"]),
+            ("protocol", int(want["protocol"]), got["protocol"]),
+        ]
+    if int(want["l4"]):
+        checks += [
+            ("src_port", int(want["src_port"]), got["src_port"]),
+            ("dst_port", int(want["dst_port"]), got["dst_port"]),
+        ]
     for name, exp, act in checks:
         if exp != act:
             problems.append("%s %s, expected %s" % (name, act, exp))
