@@ -15,7 +15,7 @@ MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg
 
-.PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load clean
+.PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load target-gate clean
 
 all: lint elab test
 
@@ -49,7 +49,15 @@ test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
 target-load:
-	bash dv/tb/run.sh $(BUILD)/top dv/tests/targets.list
+	mkdir -p $(BUILD)
+	grep '^target_load' dv/tests/targets.list > $(BUILD)/target_load.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_load.list
+
+# scheduled starts over random lists, outside CI; prints the worst start delay
+target-gate:
+	mkdir -p $(BUILD)
+	grep '^gcl_gate_open_start' dv/tests/targets.list > $(BUILD)/target_gate.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_gate.list
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:

@@ -25,7 +25,7 @@ DR-19 concern schedules and recovery state across a commit.
      - The time to the class gate's next close is searched across entries, wrapping over
        the cycle, up to the longest frame time at the port speed. Where the search window
        ends first, the guard band is conservative, and the specification says when.
-     - not built yet; planned test: gcl_guard_band_long_open
+     - gcl_guard_band_long_open
    * - DR-2
      - high
      - The old list keeps every gate open and the new first entry opens only class 7. A
@@ -33,14 +33,14 @@ DR-19 concern schedules and recovery state across a commit.
        into the new list.
      - While a commit is pending, the effective time counts as a close for every class
        the new list does not keep open, and the new entries follow in the look-ahead.
-     - not built yet; planned test: gcl_commit_guard_band
+     - gcl_commit_guard_band
    * - DR-3
      - high
      - A preemptable frame is held mid-frame and the express frame picked for an opening
        gate waits behind it in a single egress context.
      - Two complete egress contexts per port, one per stream, each with its own reader,
        staging, editor and output register.
-     - tx_two_contexts
+     - tx_two_contexts, gcl_hold_express_open
    * - DR-4
      - high
      - With one hash, 1,024 varied keys overflow about 5% of the four-way buckets, so
@@ -72,8 +72,7 @@ DR-19 concern schedules and recovery state across a commit.
        the flow overtake it.
      - Every byte edit binds at the first byte in. A class that changes stream waits until
        its frame in progress on the old stream has ended.
-     - dv/unit/tx (class order across a preemption change); edit binding across a
-       commit: planned test commit_edit_binding
+     - dv/unit/tx (class order across a preemption change), commit_edit_binding
    * - DR-8
      - high
      - A past commit time lands on a boundary 16 cycles away, too close for the
@@ -83,15 +82,14 @@ DR-19 concern schedules and recovery state across a commit.
        to the first boundary at or after it. The stretch or cut is decided at each old
        cycle start on the look-ahead timeline, and a cycle whose decision point has
        passed is cut.
-     - commit lead built, stretch and cut not built yet; planned test:
-       gcl_past_commit_extension
+     - gcl_past_commit_extension
    * - DR-9
      - high
      - A commit lands inside a set-and-hold window and the new list has no release, so
        ``hold_o`` stays asserted and the preemptable queues fill.
      - At the effective time ``hold_o`` takes the new list's first-entry value, and the
        advanced edges are computed on the merged timeline.
-     - not built yet; planned test: gcl_commit_hold_release
+     - gcl_commit_hold_release
    * - DR-10
      - high
      - On ingress the MAC is mid-frame when ``tready`` rises and the tail is parsed as a
@@ -138,7 +136,8 @@ DR-19 concern schedules and recovery state across a commit.
      - Each queue head is checked against the maximum SDU in force when it becomes head
        and after every flip. A frame too long is discarded, freed and counted as
        DROP_OVERRUN.
-     - rule in specification, not built yet; planned test: gcl_commit_long_head
+     - planned test gcl_commit_long_head, which needs the per-class maximum SDU and its
+       registers
    * - DR-16
      - high
      - A frame of a changed stream is in flight across the commit. The recovery reset is
@@ -154,7 +153,7 @@ DR-19 concern schedules and recovery state across a commit.
      - Each list has a written flag. Only written lists start at the effective time, and
        an unwritten list carries its current entry, cycle start and remaining time across
        the flip.
-     - rule in specification, not built yet; planned test: gcl_commit_unchanged_list
+     - gcl_commit_unchanged_list
    * - DR-18
      - high
      - The guard band passes when a frame is selected, but the frame starts later (line
@@ -162,12 +161,12 @@ DR-19 concern schedules and recovery state across a commit.
      - A prefetched frame stays at its queue head. ``tvalid`` rises only when the line is
        free, hold permits it and a fresh gate and remaining-time check passes. Otherwise
        the prefetch is cancelled.
-     - rule in specification, not built yet; planned test: gcl_late_start
+     - gcl_late_start
    * - DR-19
      - medium
      - The time source jumps forward by up to one second without a step being seen, so the
        schedules run on from stale state.
      - Any forward advance of more than 16 ns in one cycle, normal advance plus servo
        correction, is a time step, and every schedule restarts from the new time.
-     - step detection built and covered by ``tb_ct_time`` (16 ns normal, 17 ns a step);
-       schedule restart not built yet; planned test: gcl_time_step_forward
+     - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by
+       gcl_time_step_forward

@@ -75,6 +75,55 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        mid-frame (DR-3)
    * - target_load_64, target_load_1518
      - full line rate on all eight ports at reduced frame counts (target 1)
+   * - gcl_gate_open_start
+     - random lists on all eight ports, each window opening one backlogged class: the
+       first frame of every window starts within 2 cycles of its opening and no frame
+       breaks the start rule (target 3, two list cycles)
+   * - gcl_commit_all_ports
+     - new lists on all eight ports open class 7 at the effective time and close class 0
+       there, three rounds at effective times off the old grids
+   * - gcl_past_commit_extension
+     - a past commit time rolled by COMMIT_CYCLE, stretched on ports with a long
+       extension and cut on the others in one commit, then cut everywhere when the
+       effective time is known too late for the stretch decision (DR-8)
+   * - gcl_hold_express_open
+     - ``hold_o`` rises ahead of a set-and-hold entry while a preemptable frame is in
+       flight, the frame is held and express frames start at the opening (DR-3)
+   * - gcl_guard_band_exact
+     - a window sized so that one frame fits exactly by the start rule sends it at the
+       opening, and one byte more waits for the next window, on every port
+   * - gcl_guard_band_long_open
+     - 1,514-byte frames on a 1G port flow at line rate through a class that is open in
+       twenty 5 us entries (DR-1)
+   * - gcl_commit_guard_band
+     - long class 0 frames stop before an effective time at which the new list opens only
+       class 7, which starts there, from no list and from an open list (DR-2)
+   * - gcl_commit_hold_release
+     - a commit inside a set-and-hold window, with new first entries that keep, release
+       or set the hold, against ``hold_o`` in every cycle (DR-9)
+   * - gcl_commit_unchanged_list
+     - a commit that writes one list leaves the others running on their own grid (DR-17)
+   * - gcl_late_start
+     - MAC backpressure delays starts, and every first beat still passes a fresh check
+       (DR-18)
+   * - gcl_time_step_forward
+     - a forward step of one second and one of 40 ns restart every list on its grid
+       (DR-19)
+   * - commit_edit_binding
+     - frames held by a closed gate across a commit keep the tagging of their first-byte
+       version, and a class that turns express does not overtake its stalled preemptable
+       frame (DR-7)
+
+The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
+egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat
+becomes valid, the first and last beats taken and every edge of ``hold_o`` with the block
+time, which it derives from ``ptp_time_i`` as the design does. The scheduling model
+(``dv/model/ct_model_sched.svh``) holds the timeline of every port as the design knew it
+over time, and every first beat is checked against the start rule of the specification
+with the block times of two and three cycles before it. Near an arm the rule passes if
+either the old or the new timeline allows the start. Where a test knows that a frame was
+queued before its gate opened, it also checks that the frame starts within 2 cycles of the
+opening. ``hold_o`` is compared with the model in every cycle of a range.
 
 Every traffic test ends with the same checks: every frame predicted by the model has left
 on the right port and stream in flow order and nothing else has, all 160 counters equal
@@ -143,6 +192,11 @@ seeds.
    * - model
      - ``ct_model_selftest``
      - the reference model against hand-computed frames and counters
+   * - model
+     - ``ct_model_sched_selftest``
+     - the scheduling model against hand-computed timelines: segments, cut and stretched
+       cycles, the decision point, hold advances, the four-segment guard band, time
+       steps and the credit-based shaper
 
 Invariants
 ----------
@@ -180,8 +234,8 @@ Targets
      - dr6_latency_aligned
      - ``make test``
    * - 3, scheduled frame starts within 2 cycles of its gate opening
-     - gcl_gate_open_start (planned)
-     - not built yet
+     - gcl_gate_open_start, 60 list cycles (``dv/tests/targets.list``)
+     - ``make target-gate`` (outside per-landing CI)
    * - 4, 200 random commits under full load
      - commit_random_load (planned)
      - not built yet
@@ -198,30 +252,16 @@ specification already gives for them.
 
    * - Test
      - Case
-   * - commit_edit_binding
-     - a queued frame keeps the tagging of its first-byte version when a commit changes
-       its port's untagged set (DR-7)
    * - commit_random_load
      - 200 random commits under full load, each effective in its cycle on every port, no
        loss or duplication on unchanged streams (target 4)
-   * - gcl_gate_open_start
-     - a scheduled frame starts within 2 cycles of its gate opening, and none runs past
-       its gate's close (target 3)
-   * - gcl_guard_band_long_open
-     - a class open across many short entries sends a frame longer than any one entry
-       (DR-1)
-   * - gcl_commit_guard_band
-     - a frame that would run into a new list's closed window is held back (DR-2)
-   * - gcl_past_commit_extension
-     - a commit whose base time is past, with cycle-time extension, including a decision
-       point that has already passed (DR-8)
-   * - gcl_commit_hold_release
-     - ``hold_o`` takes the new list's first-entry value at the effective time (DR-9)
-   * - gcl_hold_express_open
-     - hold asserted mid-frame as an express gate opens
    * - gcl_commit_long_head
      - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
-       instead of blocking its class under the new, shorter window (DR-15)
+       instead of blocking its class under the new, shorter window (DR-15), once the
+       per-class maximum SDU has registers
+   * - cbs_bandwidth, cbs_burst
+     - a backlogged shaped class sends at its idle slope, and its burst after a blocked
+       interval matches the credit model, once the shapers have registers
    * - rcvy_commit_in_flight
      - a frame of a changed stream in flight across the commit uses the old recovery
        state, and new-version frames start from reset (DR-16)
@@ -236,15 +276,6 @@ specification already gives for them.
        is outside the path-delay limit of the specification and may pass again
    * - rcvy_latent_test_reset
      - a latent-error test that takes a pending reset writes the reset state back
-   * - gcl_commit_unchanged_list
-     - a list not written in a commit keeps its entry, cycle start and remaining time
-       across the flip (DR-17)
-   * - gcl_late_start
-     - a prefetched frame whose start is delayed by a busy line or hold is checked again
-       and cancelled if it no longer fits (DR-18)
-   * - gcl_time_step_forward
-     - a forward jump of more than 16 ns and less than one second restarts every schedule
-       (DR-19)
    * - meter_back_to_back
      - two frames of one stream on two ports hit one meter in consecutive cycles (DR-12)
    * - stream_gate_short_intervals

@@ -192,6 +192,8 @@ class ct_model;
   longint              learn_burst_ns;
   longint              recent_learns     [        $];
   bit                  may_lack_buffer;
+  port_mask_t          gcl_written;
+  bit                  gcl_built;
   int unsigned         frame_count;
 
   // counters as a range of possible values
@@ -209,6 +211,7 @@ class ct_model;
     refresh_may_drop  = 0;
     learn_queue_depth = 4;
     learn_burst_ns    = 100;
+    gcl_built         = 0;
     admin             = new();
     reset();
   endfunction
@@ -256,6 +259,7 @@ class ct_model;
     may_drop_ports = '0;
     recent_learns.delete();
     may_lack_buffer = 0;
+    gcl_written    = '0;
     frame_count    = 0;
     foreach (cnt_lo[p, i]) begin
       cnt_lo[p][i] = 0;
@@ -320,6 +324,7 @@ class ct_model;
   function void sync_seen_done();
     if (syncing == EXP_NO) return;
     syncing                     = EXP_NO;
+    gcl_written                 = '0;
     last_done                   = EXP_YES;
     irq_done_exp                = EXP_YES;
     irq_status[IRQ_COMMIT_DONE] = 1'b1;
@@ -365,7 +370,7 @@ class ct_model;
     offset    = 16'(rel % 32'(REG_PORT_STRIDE));
     oper_copy = offset >= REG_OPER_OFFSET;
     if (oper_copy) offset -= REG_OPER_OFFSET;
-    return offset <= REG_PORT_LIMIT;
+    return offset <= REG_PORT_LIMIT || is_sched_reg(offset);
   endfunction
 
   static function bit cnt_reg(logic [15:0] addr, output int port, output port_cnt_e idx);
@@ -430,6 +435,7 @@ class ct_model;
     bit oper_copy;
     banked = 0;
     if (port_reg(addr, port, offset, oper_copy)) begin
+      if (is_sched_reg(offset) && !gcl_built) return 0;
       banked = !oper_copy;
       return oper_copy ? 2 : 1;
     end
@@ -491,7 +497,8 @@ class ct_model;
     // a write that went through
     if (table_access) tbl_busy = EXP_NO;
     if (port_reg(addr, port, offset, oper_copy)) begin
-      port_reg_write(admin.port[port], offset, data);
+      if (is_sched_reg(offset)) sched_reg_write(port, offset, data);
+      else port_reg_write(admin.port[port], offset, data);
       return ok;
     end
     if (data_word(addr) >= 0) begin
@@ -562,7 +569,8 @@ class ct_model;
     if (cnt_reg(addr, port, idx)) return check_counter(port, idx, observed);
     if (port_reg(addr, port, offset, oper_copy)) begin
       view = oper_copy ? oper() : admin;
-      exp  = port_reg_value(view.port[port], offset);
+      exp  = is_sched_reg(offset) ? sched_reg_value(view.sched[port], offset) :
+          port_reg_value(view.port[port], offset);
       if (oper_copy && near_flip) mask = '0;
     end else if (data_word(addr) >= 0) begin
       if (tbl_busy != EXP_NO) mask = '0;
@@ -748,7 +756,8 @@ class ct_model;
     full_allowed               = 0;
 
     if (pending.op inside {TOP_WRITE, TOP_INSERT, TOP_DELETE, TOP_FLUSH} &&
-        pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM} &&
+        (pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM} ||
+         (pending.tbl == TBL_GCL && gcl_built)) &&
         pending.locked != EXP_NO) begin
       if (pending.locked == EXP_YES || (known && obs_status == TST_LOCKED)) begin
         finish_rsp(TST_LOCKED, obs_status, known, int'(pending.index), data, mask);
@@ -861,6 +870,11 @@ class ct_model;
           data[$bits(vlan_entry_t)-1:0] = view_cfg.vlan[pending.index];
           mask[$bits(vlan_entry_t)-1:0] = '1;
         end else st = TST_BAD_OP;
+        if (st == TST_OK) rsp_index = int'(pending.index);
+      end
+
+      TBL_GCL: begin
+        st = gcl_command(view_cfg, data, mask);
         if (st == TST_OK) rsp_index = int'(pending.index);
       end
 
@@ -1252,5 +1266,7 @@ class ct_model;
   function int error_count();
     return errors.size();
   endfunction
+
+  `include "ct_model_sched_regs.svh"
 
 endclass

@@ -17,6 +17,8 @@ class ct_model_cfg;
   stream_cfg_t stream        [NUM_STREAMS];
   stream_t     sid           [  sid_key_t];
   port_mask_t  fdb           [  fdb_key_t];
+  sched_cfg_t  sched         [  NUM_PORTS];
+  gcl_entry_t  gcl           [  NUM_PORTS] [GCL_DEPTH];
 
   function new();
     reset();
@@ -38,6 +40,8 @@ class ct_model_cfg;
     foreach (stream[s]) stream[s] = '0;
     sid.delete();
     fdb.delete();
+    foreach (sched[p]) sched[p] = '0;
+    foreach (gcl[p, i]) gcl[p][i] = '0;
   endfunction
 
   function ct_model_cfg copy();
@@ -49,6 +53,8 @@ class ct_model_cfg;
     c.stream        = stream;
     c.sid           = sid;
     c.fdb           = fdb;
+    c.sched         = sched;
+    c.gcl           = gcl;
     return c;
   endfunction
 

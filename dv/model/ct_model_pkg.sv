@@ -9,6 +9,7 @@ package ct_model_pkg;
   /* verilator lint_off DECLFILENAME */
   `include "ct_frame.svh"
   `include "ct_pcap.svh"
+  `include "ct_model_sched.svh"
   `include "ct_model_cfg.svh"
   `include "ct_model.svh"
   `include "ct_scoreboard.svh"

@@ -74,6 +74,8 @@ package ct_tb_pkg;
   int unsigned tx_backpressure_percent[NUM_PORTS];
   int unsigned tx_preempt_stall_percent[NUM_PORTS];
 
+  `include "ct_tb_sched.svh"
+
   function automatic void tb_error(string message);
     $display("ERROR cycle %0d: %s", cycle, message);
     if (error_count == 0) first_error = message;

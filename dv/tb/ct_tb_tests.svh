@@ -15,6 +15,19 @@
 `include "ct_test_tx_two_contexts.sv"
 `include "ct_test_target_load.sv"
 `include "ct_test_learn_burst.sv"
+`include "ct_sched_common.svh"
+`include "ct_test_gcl_gate_open_start.sv"
+`include "ct_test_gcl_commit_all_ports.sv"
+`include "ct_test_gcl_past_commit_extension.sv"
+`include "ct_test_gcl_hold_express_open.sv"
+`include "ct_test_gcl_guard_band_exact.sv"
+`include "ct_test_gcl_guard_band_long_open.sv"
+`include "ct_test_gcl_commit_guard_band.sv"
+`include "ct_test_gcl_commit_hold_release.sv"
+`include "ct_test_gcl_commit_unchanged_list.sv"
+`include "ct_test_gcl_late_start.sv"
+`include "ct_test_gcl_time_step_forward.sv"
+`include "ct_test_commit_edit_binding.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -36,6 +49,18 @@ task automatic run_test(input string name);
     "target_load_64": test_target_load_64();
     "target_load_1518": test_target_load_1518();
     "learn_burst": test_learn_burst();
+    "gcl_gate_open_start": test_gcl_gate_open_start();
+    "gcl_commit_all_ports": test_gcl_commit_all_ports();
+    "gcl_past_commit_extension": test_gcl_past_commit_extension();
+    "gcl_hold_express_open": test_gcl_hold_express_open();
+    "gcl_guard_band_exact": test_gcl_guard_band_exact();
+    "gcl_guard_band_long_open": test_gcl_guard_band_long_open();
+    "gcl_commit_guard_band": test_gcl_commit_guard_band();
+    "gcl_commit_hold_release": test_gcl_commit_hold_release();
+    "gcl_commit_unchanged_list": test_gcl_commit_unchanged_list();
+    "gcl_late_start": test_gcl_late_start();
+    "gcl_time_step_forward": test_gcl_time_step_forward();
+    "commit_edit_binding": test_commit_edit_binding();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -140,6 +140,25 @@ module ct_tb_top;
         .p_tvalid_i(tx_p_tvalid[port]),
         .p_tready_o(tx_p_tready[port])
     );
+
+    ct_tb_tx_monitor #(
+        .PORT(port)
+    ) u_tx_monitor (
+        .clk_i     (clk),
+        .ready_i   (ready),
+        .ptp_time_i(ptp_time),
+        .hold_i    (hold[port]),
+        .e_tdata_i (tx_e_tdata[port]),
+        .e_tkeep_i (tx_e_tkeep[port]),
+        .e_tlast_i (tx_e_tlast[port]),
+        .e_tvalid_i(tx_e_tvalid[port]),
+        .e_tready_i(tx_e_tready[port]),
+        .p_tdata_i (tx_p_tdata[port]),
+        .p_tkeep_i (tx_p_tkeep[port]),
+        .p_tlast_i (tx_p_tlast[port]),
+        .p_tvalid_i(tx_p_tvalid[port]),
+        .p_tready_i(tx_p_tready[port])
+    );
   end
 
   ct_tb_apb_master u_apb (

@@ -19,6 +19,12 @@ verilator $flags $sources dv/model/ct_model_selftest.sv --top-module ct_model_se
 grep -q "^PASS" "$build/selftest.log" || { tail -20 "$build/selftest.log"; exit 1; }
 echo "model selftest: PASS"
 
+verilator $flags $sources dv/model/ct_model_sched_selftest.sv --top-module ct_model_sched_selftest \
+  -Mdir "$build/sched_selftest" -o selftest > "$build/sched_selftest_build.log"
+(cd "$build" && ./sched_selftest/selftest > sched_selftest.log)
+grep -q "^PASS" "$build/sched_selftest.log" || { tail -20 "$build/sched_selftest.log"; exit 1; }
+echo "scheduling model selftest: PASS"
+
 verilator $flags $sources dv/model/ct_model_pcap_loop.sv --top-module ct_model_pcap_loop \
   -Mdir "$build/loop" -o loop > "$build/loop_build.log"
 rm -rf "$build/pcap_in" "$build/pcap_out"

@@ -1,0 +1,497 @@
+localparam logic [15:0] REG_PORT_GCL_LEN = 16'h0018;
+localparam logic [15:0] REG_PORT_CYCLE_TIME = 16'h001C;
+localparam logic [15:0] REG_PORT_CYCLE_EXT = 16'h0020;
+localparam logic [15:0] REG_PORT_HOLD_ADV = 16'h0024;
+localparam logic [15:0] REG_PORT_REL_ADV = 16'h0028;
+
+localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
+localparam int unsigned GUARD_WINDOW_SEGMENTS = 4;
+localparam int unsigned DECISION_SEGMENTS = 4;
+localparam int unsigned WIRE_EXTRA_BYTES = 24;
+localparam int unsigned WIRE_MIN_BYTES = 60;
+
+// one stretch of a port timeline over which the gates and the hold state stay the same
+typedef struct {
+  longint            start_ns;
+  longint            end_ns;
+  logic [NUM_TC-1:0] gates;
+  bit                hold;
+  bit                uncertain;
+} gate_segment_t;
+
+// one gate control list as committed
+class ct_gcl;
+  gcl_entry_t entry       [$];
+  longint     cycle_ns;
+  longint     extension_ns;
+
+  function new(longint cycle = 0, longint extension = 0);
+    cycle_ns     = cycle;
+    extension_ns = extension;
+  endfunction
+
+  function void add(gcl_op_e op, logic [NUM_TC-1:0] gates, longint interval_ns);
+    gcl_entry_t e;
+    e.op       = op;
+    e.gates    = gates;
+    e.interval = 32'(interval_ns);
+    entry.push_back(e);
+  endfunction
+
+  function bit running();
+    return entry.size() != 0 && cycle_ns != 0;
+  endfunction
+
+  static function bit hold_after(gcl_op_e op, bit previous);
+    if (op == GCL_SET_AND_HOLD) return 1'b1;
+    if (op == GCL_SET_AND_RELEASE) return 1'b0;
+    return previous;
+  endfunction
+
+  // The segment of a cycle of length cycle_len that covers offset, with the hold state carried
+  // in from the previous cycle. Entries before the last one end at their interval or at the
+  // cycle end, and the last one runs to the cycle end.
+  function gate_segment_t segment_in_cycle(longint offset, longint cycle_len, bit hold_in);
+    gate_segment_t s;
+    longint from;
+    longint to;
+    bit hold;
+    from = 0;
+    hold = hold_in;
+    s = '{start_ns: 0, end_ns: cycle_len, gates: '0, hold: hold_in, uncertain: 1'b0};
+    for (int i = 0; i < entry.size(); i++) begin
+      longint start_at;
+      start_at = from;
+      from += longint'(entry[i].interval);
+      to = (i == entry.size() - 1 || from > cycle_len) ? cycle_len : from;
+      if (to <= start_at) continue;
+      hold = hold_after(entry[i].op, hold);
+      if (offset < to) begin
+        s.start_ns = start_at;
+        s.end_ns   = to;
+        s.gates    = entry[i].gates;
+        s.hold     = hold;
+        return s;
+      end
+    end
+    return s;
+  endfunction
+
+  // hold state at the end of a full cycle that started with hold 0
+  function bit hold_at_cycle_end();
+    gate_segment_t s;
+    s = segment_in_cycle(cycle_ns - 1, cycle_ns, 1'b0);
+    return s.hold;
+  endfunction
+
+  function string describe();
+    string s;
+    s = $sformatf("cycle %0d ext %0d:", cycle_ns, extension_ns);
+    foreach (entry[i])
+    s = {s, $sformatf(" %0d/%02x/%0d", entry[i].op, entry[i].gates, entry[i].interval)};
+    return s;
+  endfunction
+endclass
+
+typedef enum int {
+  RUN_OPEN,
+  RUN_LIST,
+  RUN_CLOSED
+} run_kind_e;
+
+// a list in service from start_ns until end_ns, whose first cycle starts at start_ns
+class ct_gate_run;
+  run_kind_e kind;
+  ct_gcl     list;
+  longint    start_ns;
+  longint    end_ns;
+  longint    stretch_from_ns;
+  bit        uncertain;
+
+  function new(ct_gcl l, longint start);
+    list            = l;
+    kind            = (l != null && l.running()) ? RUN_LIST : RUN_OPEN;
+    start_ns        = start;
+    end_ns          = SCHED_NEVER_NS;
+    stretch_from_ns = SCHED_NEVER_NS;
+    uncertain       = 1'b0;
+  endfunction
+
+  function ct_gate_run copy();
+    ct_gate_run r;
+    r                 = new(list, start_ns);
+    r.kind            = kind;
+    r.end_ns          = end_ns;
+    r.stretch_from_ns = stretch_from_ns;
+    r.uncertain       = uncertain;
+    return r;
+  endfunction
+
+  // start of the cycle that covers t
+  function longint cycle_start(longint t);
+    if (t >= stretch_from_ns) return stretch_from_ns;
+    if (t < start_ns) return start_ns;
+    return start_ns + ((t - start_ns) / list.cycle_ns) * list.cycle_ns;
+  endfunction
+
+  function gate_segment_t segment(longint t);
+    gate_segment_t s;
+    longint cycle;
+    longint cycle_len;
+    bit hold_in;
+    if (kind != RUN_LIST) begin
+      s = '{start_ns: start_ns, end_ns: end_ns, gates: (kind == RUN_OPEN) ? '1 : '0, hold: 1'b0,
+            uncertain: uncertain};
+      return s;
+    end
+    cycle     = cycle_start(t);
+    cycle_len = (cycle == stretch_from_ns) ? end_ns - cycle : list.cycle_ns;
+    if (cycle + cycle_len > end_ns) cycle_len = end_ns - cycle;
+    hold_in = (cycle == start_ns) ? 1'b0 : list.hold_at_cycle_end();
+    s = list.segment_in_cycle(t - cycle, cycle_len, hold_in);
+    s.start_ns += cycle;
+    s.end_ns += cycle;
+    s.uncertain = uncertain;
+    return s;
+  endfunction
+
+  // Start of the segment that lies DECISION_SEGMENTS places before the first segment of the
+  // cycle at cycle; this is when the engine decides how that cycle ends.
+  function longint decision_ns(longint cycle);
+    longint at;
+    gate_segment_t s;
+    at = cycle;
+    for (int i = 0; i < DECISION_SEGMENTS; i++) begin
+      if (at <= start_ns) return start_ns;
+      s  = segment(at - 1);
+      at = s.start_ns;
+    end
+    return at;
+  endfunction
+endclass
+
+// every run of one port
+class ct_gate_timeline;
+  ct_gate_run run[$];
+
+  function new();
+    ct_gate_run first;
+    first = new(null, 0);
+    run.push_back(first);
+  endfunction
+
+  function ct_gate_timeline copy();
+    ct_gate_timeline c;
+    c = new();
+    c.run.delete();
+    foreach (run[i]) c.run.push_back(run[i].copy());
+    return c;
+  endfunction
+
+  function int run_at(longint t);
+    for (int i = run.size() - 1; i > 0; i--) if (t >= run[i].start_ns) return i;
+    return 0;
+  endfunction
+
+  function gate_segment_t segment(longint t);
+    return run[run_at(t)].segment(t);
+  endfunction
+
+  // The old list reaches the effective time by stretching the cycle before it or by cutting the
+  // cycle that covers it. A cycle decided before the effective time was known is never
+  // stretched. doubt is set when known_ns falls too near a decision to tell.
+  function void commit(ct_gcl list, longint effective_ns, longint known_ns, longint margin_ns,
+                       output bit stretched, output bit doubt);
+    ct_gate_run old;
+    ct_gate_run fresh;
+    longint last_start;
+    longint previous_start;
+    longint decision;
+    stretched = 0;
+    doubt = 0;
+    while (run.size() > 1 && run[run.size()-1].start_ns >= effective_ns) void'(run.pop_back());
+    old = run[run.size()-1];
+    if (old.kind == RUN_LIST) begin
+      last_start     = old.cycle_start(effective_ns);
+      previous_start = last_start - old.list.cycle_ns;
+      if (last_start != effective_ns && previous_start >= old.start_ns &&
+          effective_ns - last_start <= old.list.extension_ns) begin
+        decision = old.decision_ns(previous_start);
+        if (known_ns + margin_ns <= decision) begin
+          old.stretch_from_ns = previous_start;
+          stretched = 1;
+        end else if (known_ns <= decision + margin_ns) begin
+          doubt = 1;
+        end
+      end
+    end
+    old.end_ns = effective_ns;
+    fresh = new(list, effective_ns);
+    run.push_back(fresh);
+  endfunction
+
+  // A forward step closes every gate until the list restarts on its own grid at or after
+  // now + 1000 ns. The gap is left unpredicted from the step until that restart because the
+  // block time is extrapolated while the step settles.
+  function void time_step(longint before_ns, longint after_ns);
+    ct_gate_run old;
+    ct_gate_run gap;
+    ct_gate_run restart;
+    longint restart_ns;
+    // a step while a commit is pending is not modelled
+    if (run_at(before_ns) != run.size() - 1) return;
+    old = run[run.size()-1];
+    if (old.kind != RUN_LIST) return;
+    restart_ns = old.cycle_start(after_ns + longint'(GCL_RESTART_LEAD_NS));
+    if (restart_ns < after_ns + longint'(GCL_RESTART_LEAD_NS)) restart_ns += old.list.cycle_ns;
+    restart = new(old.list, restart_ns);
+    gap = new(null, before_ns);
+    gap.kind = RUN_CLOSED;
+    gap.uncertain = 1'b1;
+    gap.end_ns = restart_ns;
+    old.end_ns = before_ns;
+    run.push_back(gap);
+    run.push_back(restart);
+  endfunction
+endclass
+
+// wire time of a frame as the guard band counts it
+class ct_wire;
+  static function longint rate_mbps(speed_e speed);
+    case (speed)
+      SPEED_10G: return 10_000;
+      SPEED_1G: return 1_000;
+      SPEED_100M: return 100;
+      default: return 2_500;
+    endcase
+  endfunction
+
+  static function longint frame_ns(int length, speed_e speed);
+    longint bytes;
+    bytes = longint'(length);
+    if (bytes < longint'(WIRE_MIN_BYTES)) bytes = longint'(WIRE_MIN_BYTES);
+    bytes += longint'(WIRE_EXTRA_BYTES);
+    return (bytes * 8 * 1000 + rate_mbps(speed) - 1) / rate_mbps(speed);
+  endfunction
+endclass
+
+// scheduled traffic of every port: the timelines as known over time, the guard band and hold
+class ct_sched_model;
+  ct_gate_timeline line       [NUM_PORTS];
+  ct_gate_timeline view       [NUM_PORTS][$];
+  longint          known_ns   [NUM_PORTS][$];
+  speed_e          speed      [NUM_PORTS];
+  longint          hold_adv_ns[NUM_PORTS];
+  longint          rel_adv_ns [NUM_PORTS];
+  longint          decision_margin_ns;
+
+  function new();
+    decision_margin_ns = 200;
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (line[p]) begin
+      line[p] = new();
+      view[p].delete();
+      known_ns[p].delete();
+      view[p].push_back(line[p].copy());
+      known_ns[p].push_back(0);
+      speed[p] = (p < 2) ? SPEED_10G : SPEED_1G;
+      hold_adv_ns[p] = 0;
+      rel_adv_ns[p] = 0;
+    end
+  endfunction
+
+  // a commit that wrote this port's list; returns 0 when its outcome is in doubt
+  function bit commit(int port, ct_gcl list, longint effective_ns, longint known_at,
+                      output bit stretched);
+    bit doubt;
+    line[port].commit(list, effective_ns, known_at, decision_margin_ns, stretched, doubt);
+    view[port].push_back(line[port].copy());
+    known_ns[port].push_back(known_at);
+    return !doubt;
+  endfunction
+
+  function void time_step(longint before_ns, longint after_ns);
+    foreach (line[p]) begin
+      line[p].time_step(before_ns, after_ns);
+      view[p].push_back(line[p].copy());
+      known_ns[p].push_back(before_ns);
+    end
+  endfunction
+
+  // the timeline the design knew at a time
+  function ct_gate_timeline known_view(int port, longint as_of);
+    for (int i = view[port].size() - 1; i > 0; i--) begin
+      if (as_of >= known_ns[port][i]) return view[port][i];
+    end
+    return view[port][0];
+  endfunction
+
+  function gate_segment_t segment(int port, longint t);
+    return line[port].segment(t);
+  endfunction
+
+  // close time of a class seen from t on a window of four segments, or -1 when it is closed
+  static function longint close_time(ct_gate_timeline timeline, int tc, longint t);
+    gate_segment_t s;
+    longint close;
+    s = timeline.segment(t);
+    if (!s.gates[tc]) return -1;
+    close = s.end_ns;
+    for (int i = 1; i < GUARD_WINDOW_SEGMENTS && close != SCHED_NEVER_NS; i++) begin
+      s = timeline.segment(close);
+      if (!s.gates[tc]) break;
+      close = s.end_ns;
+    end
+    return close;
+  endfunction
+
+  // The start rule for a first beat valid in cycle m, given now(m - 2) and now(m - 3). A start
+  // close to a change of the known timeline passes if either view allows it.
+  function bit may_start(int port, int tc, int length, longint check_ns, longint base_ns,
+                         longint slack_ns, output string why);
+    bit pass_now;
+    bit pass_before;
+    pass_now = start_rule(known_view(port, check_ns), port, tc, length, check_ns, base_ns, why);
+    if (pass_now) return 1;
+    pass_before = start_rule(known_view(port, check_ns - slack_ns), port, tc, length, check_ns,
+                             base_ns, why);
+    return pass_before;
+  endfunction
+
+  function bit start_rule(ct_gate_timeline timeline, int port, int tc, int length,
+                          longint check_ns, longint base_ns, output string why);
+    longint close;
+    longint wire_ns;
+    gate_segment_t s;
+    s = timeline.segment(check_ns);
+    if (s.uncertain) begin
+      why = "";
+      return 1;
+    end
+    close = close_time(timeline, tc, check_ns);
+    wire_ns = ct_wire::frame_ns(length, speed[port]);
+    if (close < 0) begin
+      why = $sformatf("gate %0d closed at %0d", tc, check_ns);
+      return 0;
+    end
+    if (close != SCHED_NEVER_NS && wire_ns + longint'(GUARD_MARGIN_NS) > close - base_ns) begin
+      why = $sformatf("%0d bytes (%0d ns) at %0d run past the close of gate %0d at %0d", length,
+                      wire_ns, base_ns, tc, close);
+      return 0;
+    end
+    why = "";
+    return 1;
+  endfunction
+
+  // time the class gate opened for the window that covers t, SCHED_NEVER_NS when it is closed
+  // at t, and -1 when it was open over the whole lookback or the opening is not predicted
+  function longint open_since(int port, int tc, longint t, longint lookback_ns);
+    gate_segment_t s;
+    longint at;
+    longint opened;
+    opened = -1;
+    at = t - lookback_ns;
+    forever begin
+      s = line[port].segment(at);
+      if (s.uncertain) opened = -1;
+      else if (!s.gates[tc]) opened = SCHED_NEVER_NS;
+      else if (opened == SCHED_NEVER_NS) opened = at;
+      if (s.end_ns > t || s.end_ns <= at) break;
+      at = s.end_ns;
+    end
+    return opened;
+  endfunction
+
+  // hold state at x as seen from t, on the window of four segments
+  function bit hold_in_window(int port, longint t, longint x);
+    gate_segment_t s;
+    s = line[port].segment(t);
+    for (int i = 1; i < GUARD_WINDOW_SEGMENTS && x >= s.end_ns; i++) begin
+      s = line[port].segment(s.end_ns);
+    end
+    return s.hold;
+  endfunction
+
+  // hold_o in cycle m from now(m - 2), or -1 where the timeline is not predicted
+  function int hold_expected(int port, longint check_ns);
+    gate_segment_t s;
+    bit ahead_hold;
+    bit ahead_release;
+    bit level;
+    s = line[port].segment(check_ns);
+    if (s.uncertain) return -1;
+    s = line[port].segment(check_ns + hold_adv_ns[port]);
+    if (s.uncertain) return -1;
+    s = line[port].segment(check_ns + rel_adv_ns[port]);
+    if (s.uncertain) return -1;
+    ahead_hold    = hold_in_window(port, check_ns, check_ns + hold_adv_ns[port]);
+    ahead_release = hold_in_window(port, check_ns, check_ns + rel_adv_ns[port]);
+    if (hold_adv_ns[port] >= rel_adv_ns[port]) level = ahead_hold || ahead_release;
+    else level = ahead_hold && ahead_release;
+    return level ? 1 : 0;
+  endfunction
+endclass
+
+// credit-based shaper of one class, replayed over what the port sent
+class ct_cbs_model;
+  longint idle_bps;
+  longint port_bps;
+  int     overhead_bytes;
+  real    credit_bits;
+  longint last_ns;
+  bit     sending;
+  real    lowest_start_credit;
+  int     starts;
+  longint sent_bytes;
+
+  function new(longint idle, longint port_rate, int overhead);
+    idle_bps       = idle;
+    port_bps       = port_rate;
+    overhead_bytes = overhead;
+    restart(0);
+  endfunction
+
+  function void restart(longint t);
+    credit_bits         = 0.0;
+    last_ns             = t;
+    sending             = 0;
+    lowest_start_credit = 1.0e30;
+    starts              = 0;
+    sent_bytes          = 0;
+  endfunction
+
+  // credit moves at the send slope while the class sends and at the idle slope while it waits
+  function void advance(longint t, bit backlogged);
+    real elapsed;
+    if (t <= last_ns) return;
+    elapsed = real'(t - last_ns) * 1.0e-9;
+    if (sending) credit_bits += elapsed * real'(idle_bps - port_bps);
+    else if (backlogged) credit_bits += elapsed * real'(idle_bps);
+    else if (credit_bits > 0.0) credit_bits = 0.0;
+    last_ns = t;
+  endfunction
+
+  function real start(longint t, int length);
+    real seen;
+    advance(t, 1'b1);
+    seen = credit_bits;
+    if (seen < lowest_start_credit) lowest_start_credit = seen;
+    sending = 1;
+    starts++;
+    sent_bytes += longint'(length);
+    return seen;
+  endfunction
+
+  function void finish(longint t);
+    advance(t, 1'b1);
+    sending = 0;
+  endfunction
+
+  function longint frame_ns(int length);
+    return ((longint'(length) + longint'(overhead_bytes)) * 8 * 1_000_000_000 + port_bps - 1) /
+        port_bps;
+  endfunction
+endclass

@@ -1,0 +1,250 @@
+module ct_model_sched_selftest;
+  import ct_pkg::*;
+  import ct_model_pkg::*;
+
+  localparam int unsigned PORT_FAST = 0;
+  localparam int unsigned PORT_SLOW = 2;
+  localparam longint EFFECTIVE = 10_000;
+
+  // some outputs of the model calls are not needed by every check
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  ct_sched_model sched;
+  int failures;
+  int checks;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  function automatic void check_gates(int port, longint t, logic [NUM_TC-1:0] expected);
+    gate_segment_t s;
+    s = sched.segment(port, t);
+    check(s.gates == expected && !s.uncertain, $sformatf(
+          "port %0d gates at %0d: %02x, expected %02x", port, t, s.gates, expected));
+  endfunction
+
+  function automatic bit start_ok(int port, int tc, int length, longint t);
+    string why;
+    return sched.may_start(port, tc, length, t, t, 0, why);
+  endfunction
+
+  // three entries in a 1 us cycle, the middle one holding the preemptable stream
+  function automatic ct_gcl first_list(longint extension);
+    ct_gcl list;
+    list = new(1000, extension);
+    list.add(GCL_SET_AND_RELEASE, 8'h01, 300);
+    list.add(GCL_SET_AND_HOLD, 8'h80, 200);
+    list.add(GCL_SET_AND_RELEASE, 8'hff, 500);
+    return list;
+  endfunction
+
+  function automatic ct_gcl second_list();
+    ct_gcl list;
+    list = new(2000, 0);
+    list.add(GCL_SET_AND_HOLD, 8'h40, 700);
+    list.add(GCL_SET_GATES, 8'h3f, 1300);
+    return list;
+  endfunction
+
+  task automatic basic_list();
+    bit stretched;
+    ct_gcl list;
+    sched = new();
+    check_gates(PORT_FAST, 5_000, 8'hff);
+    check(sched.commit(PORT_FAST, first_list(0), EFFECTIVE, 1_000, stretched), "no doubt");
+    check(!stretched, "first list replaces no list");
+    check_gates(PORT_FAST, EFFECTIVE - 1, 8'hff);
+    check_gates(PORT_FAST, EFFECTIVE, 8'h01);
+    check_gates(PORT_FAST, EFFECTIVE + 299, 8'h01);
+    check_gates(PORT_FAST, EFFECTIVE + 300, 8'h80);
+    check_gates(PORT_FAST, EFFECTIVE + 499, 8'h80);
+    check_gates(PORT_FAST, EFFECTIVE + 500, 8'hff);
+    check_gates(PORT_FAST, EFFECTIVE + 999, 8'hff);
+    check_gates(PORT_FAST, EFFECTIVE + 1000, 8'h01);
+    check_gates(PORT_FAST, EFFECTIVE + 7350, 8'h80);
+    check_gates(PORT_SLOW, EFFECTIVE + 300, 8'hff);
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 299) == 0, "hold before the hold entry");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 300) == 1, "hold in the hold entry");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 500) == 0, "release");
+    check(sched.open_since(PORT_FAST, 7, EFFECTIVE + 2350, 5000) == EFFECTIVE + 2300,
+          "class 7 opening");
+    check(sched.open_since(PORT_FAST, 7, EFFECTIVE + 2100, 5000) == SCHED_NEVER_NS,
+          "class 7 closed");
+    check(sched.open_since(PORT_FAST, 7, EFFECTIVE - 10, 5000) == -1, "open before the list");
+
+    // hold rises by the hold advance and falls by the release advance
+    sched.hold_adv_ns[PORT_FAST] = 100;
+    sched.rel_adv_ns[PORT_FAST]  = 40;
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 199) == 0, "hold not yet advanced");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 200) == 1, "advanced hold");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 459) == 1, "release not yet advanced");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 460) == 0, "advanced release");
+
+    // with the release advance the larger one, a hold shorter than the difference never shows
+    sched.hold_adv_ns[PORT_FAST] = 10;
+    sched.rel_adv_ns[PORT_FAST]  = 250;
+    for (longint t = EFFECTIVE; t < EFFECTIVE + 1000; t += 10) begin
+      check(sched.hold_expected(PORT_FAST, t) == 0, $sformatf("short hold at %0d", t));
+    end
+
+    // set-gate-states keeps the hold of the previous segment, and a list starts released
+    sched = new();
+    list = new(1000, 0);
+    list.add(GCL_SET_GATES, 8'h0f, 400);
+    list.add(GCL_SET_AND_HOLD, 8'hf0, 300);
+    list.add(GCL_SET_GATES, 8'h0f, 300);
+    void'(sched.commit(PORT_FAST, list, EFFECTIVE, 1_000, stretched));
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 100) == 0, "first segment released");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 800) == 1, "hold kept by set-gate-states");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 1100) == 1, "hold carried into the next cycle");
+
+    // entries past the cycle end form no segment, and the last entry runs to the cycle end
+    list = new(500, 0);
+    list.add(GCL_SET_GATES, 8'h01, 100);
+    list.add(GCL_SET_GATES, 8'h02, 600);
+    list.add(GCL_SET_GATES, 8'h04, 100);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    check_gates(PORT_SLOW, EFFECTIVE + 499, 8'h02);
+    check_gates(PORT_SLOW, EFFECTIVE + 500, 8'h01);
+    list = new(500, 0);
+    list.add(GCL_SET_GATES, 8'h01, 100);
+    list.add(GCL_SET_GATES, 8'h02, 0);
+    list.add(GCL_SET_GATES, 8'h04, 100);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE + 100_000, 1_000, stretched));
+    check_gates(PORT_SLOW, EFFECTIVE + 100_100, 8'h04);
+    check_gates(PORT_SLOW, EFFECTIVE + 100_499, 8'h04);
+  endtask
+
+  // The new list lands 150 ns after an old boundary. A 200 ns extension stretches the previous
+  // cycle and a 100 ns extension cuts the cycle in progress. The stretch is decided at the start
+  // of the fourth segment before the previous cycle, here 1,500 ns before it.
+  task automatic stretch_and_cut();
+    bit stretched;
+    longint change;
+    change = EFFECTIVE + 5_150;
+    sched  = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(sched.commit(PORT_FAST, second_list(), change, 11_000, stretched), "stretch");
+    check(stretched, "stretched");
+    check_gates(PORT_FAST, EFFECTIVE + 4_999, 8'hff);
+    check_gates(PORT_FAST, EFFECTIVE + 5_000, 8'hff);
+    check_gates(PORT_FAST, change - 1, 8'hff);
+    check_gates(PORT_FAST, change, 8'h40);
+    check_gates(PORT_FAST, change + 700, 8'h3f);
+    check_gates(PORT_FAST, change + 2_000, 8'h40);
+    check(sched.hold_expected(PORT_FAST, change) == 1, "hold from the first new entry");
+    check(sched.hold_expected(PORT_FAST, change + 800) == 1, "hold kept in the new list");
+
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(100), EFFECTIVE, 1_000, stretched));
+    check(sched.commit(PORT_FAST, second_list(), change, 11_000, stretched), "cut");
+    check(!stretched, "cut, not stretched");
+    check_gates(PORT_FAST, EFFECTIVE + 5_000, 8'h01);
+    check_gates(PORT_FAST, change - 1, 8'h01);
+    check_gates(PORT_FAST, change, 8'h40);
+
+    // known after the decision point of the previous cycle: cut although the extension allows
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 3_000, stretched),
+          "late arm");
+    check(!stretched, "late arm cuts");
+    check_gates(PORT_FAST, EFFECTIVE + 5_000, 8'h01);
+
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(!sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 2_450, stretched),
+          "known at the decision point is in doubt");
+  endtask
+
+  task automatic guard_band();
+    ct_gcl list;
+    bit stretched;
+    string why;
+    sched = new();
+
+    // DR-1: a class open in every 5 us entry sees a close four segments ahead
+    list  = new(100_000, 0);
+    for (int i = 0; i < 20; i++) list.add(GCL_SET_GATES, (i % 2 != 0) ? 8'h03 : 8'h01, 5_000);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    check(start_ok(PORT_SLOW, 0, 1514, EFFECTIVE + 2_000), "long frame in a long open run");
+    check(start_ok(PORT_SLOW, 0, 2000, EFFECTIVE + 2_000), "oversized frame early in the run");
+    check(!start_ok(PORT_SLOW, 0, 2000, EFFECTIVE + 9_000), "window ends after four segments");
+    check(!start_ok(PORT_SLOW, 1, 64, EFFECTIVE + 2_000), "class 1 closed");
+
+    // class 1 open for 5 us: 16 ns margin plus 8 ns a byte for the frame and 24 more bytes
+    check(start_ok(PORT_SLOW, 1, 599, EFFECTIVE + 5_000), "exact fit");
+    check(!start_ok(PORT_SLOW, 1, 600, EFFECTIVE + 5_000), "one byte over");
+    check(start_ok(PORT_SLOW, 1, 20, EFFECTIVE + 9_000), "short frame padded");
+    check(start_ok(PORT_SLOW, 1, 20, EFFECTIVE + 9_312), "padded frame fits");
+    check(!start_ok(PORT_SLOW, 1, 20, EFFECTIVE + 9_313), "padded frame over");
+    check(ct_wire::frame_ns(100, SPEED_10G) == 100, "10G wire time");
+    check(ct_wire::frame_ns(101, SPEED_10G) == 100, "10G wire time rounds up");
+    check(ct_wire::frame_ns(102, SPEED_10G) == 101, "10G wire time rounds up once");
+
+    // a pending commit closes class 0 at its effective time once known
+    list = new(10_000, 0);
+    list.add(GCL_SET_GATES, 8'h80, 10_000);
+    void'(sched.commit(PORT_SLOW, list, 200_000, 196_000, stretched));
+    check(sched.may_start(PORT_SLOW, 0, 1400, 195_000, 195_000, 0, why), "commit not yet known");
+    check(!sched.may_start(PORT_SLOW, 0, 1400, 196_500, 196_500, 0, why),
+          "pending commit closes class 0");
+    check(sched.may_start(PORT_SLOW, 0, 1400, 196_500, 196_500, 1_000, why),
+          "either view within the slack");
+    check(!sched.may_start(PORT_SLOW, 7, 64, 199_900, 199_900, 0, why), "class 7 not yet open");
+    check(sched.may_start(PORT_SLOW, 7, 1400, 200_100, 200_100, 0, why), "class 7 in the new list");
+  endtask
+
+  task automatic time_step();
+    bit stretched;
+    gate_segment_t s;
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(0), EFFECTIVE, 1_000, stretched));
+    sched.time_step(EFFECTIVE + 50_100, EFFECTIVE + 900_250);
+    s = sched.segment(PORT_FAST, EFFECTIVE + 901_000);
+    check(s.uncertain && s.gates == '0, "gates closed and unpredicted until the restart");
+    check_gates(PORT_FAST, EFFECTIVE + 902_000, 8'h01);
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 901_500) == -1, "hold unknown");
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 902_350) == 1, "hold after the restart");
+  endtask
+
+  // a backlogged class sends at its idle slope
+  task automatic shaper();
+    ct_cbs_model cbs;
+    longint t;
+    longint wire_ns;
+    real credit;
+    cbs = new(100_000_000, 1_000_000_000, 24);
+    wire_ns = cbs.frame_ns(1000);
+    check(wire_ns == 8192, $sformatf("wire time %0d", wire_ns));
+    t = 0;
+    for (int i = 0; i < 10; i++) begin
+      credit = cbs.start(t, 1000);
+      check(credit > -1.0, $sformatf("frame %0d starts at credit %f", i, credit));
+      cbs.finish(t + wire_ns);
+      t += wire_ns * 10;
+    end
+    check(cbs.starts == 10 && cbs.sent_bytes == 10_000, "counts");
+    credit = cbs.start(t - 100, 1000);
+    check(credit < 0.0, "a frame before the credit recovers is early");
+  endtask
+
+  initial begin
+    failures = 0;
+    checks = 0;
+    basic_list();
+    stretch_and_cut();
+    guard_band();
+    time_step();
+    shaper();
+    if (failures == 0) $display("PASS sched model (%0d checks)", checks);
+    else $display("FAIL sched model: %0d of %0d checks", failures, checks);
+    $finish;
+  end
+
+endmodule

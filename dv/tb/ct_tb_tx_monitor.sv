@@ -1,0 +1,130 @@
+module ct_tb_tx_monitor
+  import ct_pkg::*;
+  import ct_tb_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic              clk_i,
+    input logic              ready_i,
+    input logic [ PTP_W-1:0] ptp_time_i,
+    input logic              hold_i,
+    input logic [BEAT_W-1:0] e_tdata_i,
+    input logic [KEEP_W-1:0] e_tkeep_i,
+    input logic              e_tlast_i,
+    input logic              e_tvalid_i,
+    input logic              e_tready_i,
+    input logic [BEAT_W-1:0] p_tdata_i,
+    input logic [KEEP_W-1:0] p_tkeep_i,
+    input logic              p_tlast_i,
+    input logic              p_tvalid_i,
+    input logic              p_tready_i
+);
+
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned TIME_LAG = 3;
+  localparam longint MAX_NORMAL_NS = 16;
+  localparam int unsigned STEP_CYCLES = 49;
+
+  ct_tb_tx_event open_event[STREAMS];
+  logic [7:0] tail[STREAMS][TAG_BYTES];
+  longint sample[TIME_LAG+1];
+  longint block_ns;
+  longint last_advance;
+  int unsigned step_left;
+  longint unsigned tick;
+  bit first_sample;
+
+  initial begin
+    for (int s = 0; s < STREAMS; s++) open_event[s] = null;
+    for (int i = 0; i <= TIME_LAG; i++) sample[i] = 0;
+    block_ns = 0;
+    last_advance = 3;
+    step_left = 0;
+    tick = 0;
+    first_sample = 1'b1;
+  end
+
+  // The block time follows the PTP input three cycles late. A step keeps the last normal advance
+  // for 49 cycles before the exact value is taken again, as the design does.
+  function automatic void track_time();
+    longint lagged_before;
+    longint delta;
+    lagged_before = sample[TIME_LAG];
+    for (int i = TIME_LAG; i > 0; i--) sample[i] = sample[i-1];
+    sample[0] = longint'(ptp_time_i[PTP_W-1:32]) * NS_PER_SECOND + longint'(ptp_time_i[31:0]);
+    delta = sample[TIME_LAG] - lagged_before;
+    if (first_sample) begin
+      block_ns = sample[TIME_LAG];
+      first_sample = 1'b0;
+    end else if (delta < 0 || delta > MAX_NORMAL_NS) begin
+      step_left = STEP_CYCLES;
+      block_ns += last_advance;
+    end else if (step_left > 0) begin
+      step_left--;
+      if (step_left == 0) block_ns = sample[TIME_LAG];
+      else block_ns += last_advance;
+    end else begin
+      block_ns = sample[TIME_LAG];
+      last_advance = delta;
+    end
+  endfunction
+
+  function automatic void watch(int unsigned stream, logic valid, logic ready, logic last,
+                                logic [KEEP_W-1:0] keep, logic [BEAT_W-1:0] data);
+    ct_tb_tx_event frame;
+    if (valid && open_event[stream] == null) begin
+      frame = new();
+      frame.port = PORT;
+      frame.stream = stream;
+      frame.valid_cycle = tick;
+      frame.valid_ns = block_ns;
+      frame.first_cycle = 0;
+      frame.length = 0;
+      open_event[stream] = frame;
+    end
+    if (!(valid && ready)) return;
+    frame = open_event[stream];
+    if (frame.length == 0) begin
+      frame.first_cycle = tick;
+      frame.first_ns = block_ns;
+    end
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      if (keep[i]) begin
+        for (int j = 0; j < TAG_BYTES - 1; j++) tail[stream][j] = tail[stream][j+1];
+        tail[stream][TAG_BYTES-1] = data[8*i+:8];
+        frame.length++;
+      end
+    end
+    if (last) begin
+      frame.last_cycle = tick;
+      frame.last_ns = block_ns;
+      frame.id = '1;
+      if (tail[stream][0] == TAG_MARK0 && tail[stream][1] == TAG_MARK1) begin
+        frame.id = {tail[stream][2], tail[stream][3], tail[stream][4], tail[stream][5]};
+      end
+      tx_events[PORT].push_back(frame);
+      open_event[stream] = null;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    tick++;
+    track_time();
+    if (PORT == 0) begin
+      block_cycle = tick;
+      block_now = block_ns;
+      block_ring[tick%BLOCK_RING] = block_ns;
+    end
+    if (!ready_i) begin
+      for (int s = 0; s < STREAMS; s++) open_event[s] = null;
+    end else begin
+      watch(0, e_tvalid_i, e_tready_i, e_tlast_i, e_tkeep_i, e_tdata_i);
+      watch(1, p_tvalid_i, p_tready_i, p_tlast_i, p_tkeep_i, p_tdata_i);
+    end
+    if (ready_i && hold_i !== hold_level[PORT]) begin
+      hold_edges[PORT].push_back('{cycle: tick, ns: block_ns, value: hold_i});
+      hold_level[PORT] = hold_i;
+    end
+  end
+
+endmodule
