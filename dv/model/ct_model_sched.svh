@@ -6,7 +6,7 @@ localparam logic [15:0] REG_PORT_REL_ADV = 16'h0028;
 
 localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
 localparam int unsigned GUARD_WINDOW_SEGMENTS = 4;
-localparam int unsigned DECISION_SEGMENTS = 4;
+localparam int unsigned DECISION_SEGMENTS = 5;
 localparam int unsigned WIRE_EXTRA_BYTES = 24;
 localparam int unsigned WIRE_MIN_BYTES = 60;
 

@@ -122,7 +122,7 @@ module ct_model_sched_selftest;
 
   // The new list lands 150 ns after an old boundary. A 200 ns extension stretches the previous
   // cycle and a 100 ns extension cuts the cycle in progress. The stretch is decided at the start
-  // of the fourth segment before the previous cycle, here 1,500 ns before it.
+  // of the fifth segment before the previous cycle, here 1,700 ns before it.
   task automatic stretch_and_cut();
     bit stretched;
     longint change;
