@@ -15,7 +15,7 @@ MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer
 
-.PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load clean
+.PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load target-gate clean
 
 all: lint elab test
 
@@ -54,7 +54,15 @@ test-top:
 
 # both full loads at once
 target-load:
-	bash dv/tb/run.sh $(BUILD)/top dv/tests/targets.list 2
+	mkdir -p $(BUILD)
+	grep '^target_load' dv/tests/targets.list > $(BUILD)/target_load.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_load.list 2
+
+# scheduled starts over random lists, outside CI; prints the worst start delay
+target-gate:
+	mkdir -p $(BUILD)
+	grep '^gcl_gate_open_start' dv/tests/targets.list > $(BUILD)/target_gate.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_gate.list
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:
