@@ -199,6 +199,7 @@ class ct_model;
   longint              cnt_hi            [NUM_PORTS] [NUM_PORT_CNT];
 
   string               errors            [        $];
+  ct_model_tsn         tsn;
 
   function new();
     lookup_window_ns  = 400;
@@ -210,6 +211,7 @@ class ct_model;
     learn_queue_depth = 4;
     learn_burst_ns    = 100;
     admin             = new();
+    tsn               = new();
     reset();
   endfunction
 
@@ -257,6 +259,7 @@ class ct_model;
     recent_learns.delete();
     may_lack_buffer = 0;
     frame_count    = 0;
+    tsn.reset();
     foreach (cnt_lo[p, i]) begin
       cnt_lo[p][i] = 0;
       cnt_hi[p][i] = 0;
@@ -314,6 +317,7 @@ class ct_model;
     last_done    = EXP_ANY;
     irq_done_exp = EXP_ANY;
     commit_count++;
+    tsn.flip(now_ns + 1, longint'(effective), arm_ns, admin.stream);
   endfunction
 
   // the commit completed, as seen through a status read
@@ -868,6 +872,7 @@ class ct_model;
         if (pending.index >= NUM_STREAMS) st = TST_BAD_INDEX;
         else if (pending.op == TOP_WRITE) begin
           admin.stream[pending.index] = pending.data[$bits(stream_cfg_t)-1:0];
+          tsn.write_stream(int'(pending.index));
         end else if (pending.op == TOP_READ) begin
           data[$bits(stream_cfg_t)-1:0] = view_cfg.stream[pending.index];
           mask[$bits(stream_cfg_t)-1:0] = '1;
@@ -1115,6 +1120,8 @@ class ct_model;
     port_mask_t dest_early;
     port_mask_t dest_late;
     seq_t seq;
+    tsn_result_t tsn_result;
+    pcp_t class_pcp;
     advance_time(first_ns);
     cfg         = cfg_at(first_ns);
     p           = new();
@@ -1144,7 +1151,6 @@ class ct_model;
     scfg           = p.stream_valid ? cfg.stream[p.stream] : '0;
     ventry         = cfg.vlan[vid];
 
-    // sequence generation is not built, so a copy carries the received number
     seq            = h.rtag ? h.rtag_seq : '0;
 
     // ingress filter, stream filter, destination set
@@ -1153,10 +1159,25 @@ class ct_model;
       return drop(p);
     end
     if (p.stream_valid && scfg.max_sdu != 0 && f.size() > int'(scfg.max_sdu)) begin
+      tsn.count_filter(int'(p.stream), 0, 1, 0);
       p.reason = DROP_SDU;
       return drop(p);
     end
+    tsn_result = '{reason: DROP_NONE, ipv_valid: 0, ipv: '0, yellow: 0, seq_valid: h.rtag,
+                   seq: seq, split: '0, uncertain: 0};
+    if (p.stream_valid) begin
+      tsn_result = tsn.decide(int'(p.stream), scfg, first_ns, last_ns, f.size(), dei, h.rtag,
+                              h.rtag_seq);
+      seq = tsn_result.seq_valid ? tsn_result.seq : '0;
+      if (tsn_result.reason != DROP_NONE) begin
+        p.reason = tsn_result.reason;
+        return drop(p);
+      end
+    end
+    class_pcp = tsn_result.ipv_valid ? tsn_result.ipv : pcp;
     fdb_dest(cfg, h.da, vid, first_ns, early, late);
+    early |= tsn_result.split;
+    late |= tsn_result.split;
     dest_early = early & ventry.member & ~(port_mask_t'(1) << port);
     dest_late  = late & ventry.member & ~(port_mask_t'(1) << port);
     p.dest     = dest_early | dest_late;
@@ -1191,7 +1212,7 @@ class ct_model;
       c.in_port = port;
       c.out_port = q;
       c.first_ns = first_ns;
-      c.tc = cfg.port[q].prio_map[pcp];
+      c.tc = cfg.port[q].prio_map[class_pcp];
       c.preempt = cfg.port[q].tc_preempt[c.tc];
       c.optional = !(dest_early[q] && dest_late[q]) || p.no_buffer;
       c.may_drop = may_drop_ports[q];
@@ -1200,10 +1221,11 @@ class ct_model;
       c.tags = ventry.untagged[q] ? (h.tags > 0 ? h.tags - 1 : 0) : (h.tags > 0 ? h.tags : 1);
       c.vid = ventry.untagged[q] ? h.vid[1] : (rewrite ? scfg.rw_vid : vid);
       c.pcp = ventry.untagged[q] ? h.pcp[1] : (rewrite ? scfg.rw_pcp : pcp);
-      c.dei = ventry.untagged[q] ? h.dei[1] : dei;
+      c.dei = ventry.untagged[q] ? h.dei[1] : (dei | tsn_result.yellow);
       c.rtag = p.stream_valid ? scfg.rtag_ports[q] : h.rtag;
       c.seq = seq;
-      c.bytes = edit(f, h, ventry.untagged[q], rewrite, scfg.rw_da, c.pcp, dei, c.vid, c.rtag, seq);
+      c.bytes = edit(f, h, ventry.untagged[q], rewrite, scfg.rw_da, c.pcp, dei | tsn_result.yellow,
+                     c.vid, c.rtag, seq);
       p.copies.push_back(c);
     end
     return p;
@@ -1220,6 +1242,9 @@ class ct_model;
       DROP_VLAN_FILTER: count(p.in_port, CNT_DROP_VLAN_FILTER, lo, 1);
       DROP_NO_DEST: count(p.in_port, CNT_DROP_NO_DEST, lo, 1);
       DROP_SDU: count(p.in_port, CNT_DROP_SDU, lo, 1);
+      DROP_GATE_CLOSED: count(p.in_port, CNT_DROP_GATE_CLOSED, lo, 1);
+      DROP_METER_RED: count(p.in_port, CNT_DROP_METER_RED, lo, 1);
+      DROP_SEQ_DISCARD: count(p.in_port, CNT_DROP_SEQ_DISCARD, lo, 1);
       default:
       fail($sformatf("frame %0d: drop reason %s not modelled", p.frame_id, p.reason.name()));
     endcase

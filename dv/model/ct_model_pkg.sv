@@ -10,6 +10,10 @@ package ct_model_pkg;
   `include "ct_frame.svh"
   `include "ct_pcap.svh"
   `include "ct_model_cfg.svh"
+  `include "ct_model_meter.svh"
+  `include "ct_model_rcvy.svh"
+  `include "ct_model_gate.svh"
+  `include "ct_model_tsn.svh"
   `include "ct_model.svh"
   `include "ct_scoreboard.svh"
   /* verilator lint_on DECLFILENAME */

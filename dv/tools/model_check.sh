@@ -19,6 +19,12 @@ verilator $flags $sources dv/model/ct_model_selftest.sv --top-module ct_model_se
 grep -q "^PASS" "$build/selftest.log" || { tail -20 "$build/selftest.log"; exit 1; }
 echo "model selftest: PASS"
 
+verilator $flags $sources dv/model/ct_model_tsn_selftest.sv --top-module ct_model_tsn_selftest \
+  -Mdir "$build/tsn_selftest" -o selftest > "$build/tsn_selftest_build.log"
+(cd "$build" && ./tsn_selftest/selftest > tsn_selftest.log)
+grep -q "^PASS" "$build/tsn_selftest.log" || { tail -20 "$build/tsn_selftest.log"; exit 1; }
+echo "model selftest of gates, meters and recovery: PASS"
+
 verilator $flags $sources dv/model/ct_model_pcap_loop.sv --top-module ct_model_pcap_loop \
   -Mdir "$build/loop" -o loop > "$build/loop_build.log"
 rm -rf "$build/pcap_in" "$build/pcap_out"
