@@ -259,7 +259,7 @@ class ct_model;
     recent_learns.delete();
     may_lack_buffer = 0;
     frame_count    = 0;
-    tsn.reset();
+    tsn.reset(now_ns);
     foreach (cnt_lo[p, i]) begin
       cnt_lo[p][i] = 0;
       cnt_hi[p][i] = 0;
@@ -301,6 +301,7 @@ class ct_model;
   function void advance_time(longint now);
     if (now > now_ns) now_ns = now;
     if (armed && now_ns >= longint'(effective)) flip();
+    tsn.advance(now_ns);
   endfunction
 
   // the flip takes effect at the end of the first cycle whose block time reaches the effective
@@ -317,7 +318,9 @@ class ct_model;
     last_done    = EXP_ANY;
     irq_done_exp = EXP_ANY;
     commit_count++;
-    tsn.flip(now_ns + 1, longint'(effective), arm_ns, admin.stream);
+    // a past commit time takes 67 cycles to resolve before the gate engine knows it
+    tsn.flip(now_ns + 1, longint'(effective), arm_ns + (effective == commit_time ? 0 : 210),
+             admin.stream);
   endfunction
 
   // the commit completed, as seen through a status read
@@ -508,6 +511,7 @@ class ct_model;
         irq_status &= ~data;
         if (data[IRQ_COMMIT_DONE] && irq_done_exp == EXP_YES) irq_done_exp = EXP_NO;
         if (data[IRQ_TABLE_DONE] && irq_table_exp == EXP_YES) irq_table_exp = EXP_NO;
+        if (data[IRQ_LATENT_ERROR]) tsn.latent_irq = ALARM_NO;
       end
       REG_IRQ_ENABLE: irq_enable = data & IRQ_MASK;
       REG_AGE_CTRL: age_en = data[0];
@@ -594,7 +598,10 @@ class ct_model;
           exp[IRQ_TABLE_DONE] = irq_table_exp == EXP_YES;
           mask[IRQ_COMMIT_DONE] = irq_done_exp != EXP_ANY;
           mask[IRQ_TABLE_DONE] = irq_table_exp != EXP_ANY;
-          exp[IRQ_LATENT_ERROR] = 1'b0;
+          exp[IRQ_LATENT_ERROR] = tsn.latent_irq == ALARM_YES;
+          mask[IRQ_LATENT_ERROR] = tsn.latent_irq == ALARM_YES ||
+              (tsn.latent_irq == ALARM_NO && !tsn.latent_test_open());
+          if (observed[IRQ_LATENT_ERROR] && tsn.latent_irq == ALARM_MAYBE) tsn.latent_irq = ALARM_YES;
           if (arm_settling()) mask[IRQ_COMMIT_ERROR] = 1'b0;
           mask[31:4] = '0;
           if (observed[IRQ_COMMIT_DONE] && irq_done_exp == EXP_ANY) sync_seen_done();
@@ -752,7 +759,8 @@ class ct_model;
     full_allowed               = 0;
 
     if (pending.op inside {TOP_WRITE, TOP_INSERT, TOP_DELETE, TOP_FLUSH} &&
-        pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM} &&
+        pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM, TBL_GATE, TBL_GATE_LIST,
+                            TBL_METER, TBL_RCVY} &&
         pending.locked != EXP_NO) begin
       if (pending.locked == EXP_YES || (known && obs_status == TST_LOCKED)) begin
         finish_rsp(TST_LOCKED, obs_status, known, int'(pending.index), data, mask);
@@ -872,11 +880,17 @@ class ct_model;
         if (pending.index >= NUM_STREAMS) st = TST_BAD_INDEX;
         else if (pending.op == TOP_WRITE) begin
           admin.stream[pending.index] = pending.data[$bits(stream_cfg_t)-1:0];
-          tsn.write_stream(int'(pending.index));
+          tsn.stream_changed[int'(pending.index)] = 1;
         end else if (pending.op == TOP_READ) begin
           data[$bits(stream_cfg_t)-1:0] = view_cfg.stream[pending.index];
           mask[$bits(stream_cfg_t)-1:0] = '1;
         end else st = TST_BAD_OP;
+        if (st == TST_OK) rsp_index = int'(pending.index);
+      end
+
+      TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_STREAM_CNT, TBL_RCVY_CNT: begin
+        st = tsn.table_command(pending.tbl, pending.op, pending.view, pending.index, pending.data,
+                               data, mask);
         if (st == TST_OK) rsp_index = int'(pending.index);
       end
 
@@ -1158,16 +1172,16 @@ class ct_model;
       p.reason = DROP_VLAN_FILTER;
       return drop(p);
     end
-    if (p.stream_valid && scfg.max_sdu != 0 && f.size() > int'(scfg.max_sdu)) begin
-      tsn.count_filter(int'(p.stream), 0, 1, 0);
+    if (p.stream_valid && tsn.sdu_drop(int'(p.stream), scfg, first_ns, f.size())) begin
       p.reason = DROP_SDU;
       return drop(p);
     end
     tsn_result = '{reason: DROP_NONE, ipv_valid: 0, ipv: '0, yellow: 0, seq_valid: h.rtag,
-                   seq: seq, split: '0, uncertain: 0};
+                   seq: seq, split: '0};
     if (p.stream_valid) begin
       tsn_result = tsn.decide(int'(p.stream), scfg, first_ns, last_ns, f.size(), dei, h.rtag,
                               h.rtag_seq);
+      while (tsn.warnings.size() != 0) fail(tsn.warnings.pop_front());
       seq = tsn_result.seq_valid ? tsn_result.seq : '0;
       if (tsn_result.reason != DROP_NONE) begin
         p.reason = tsn_result.reason;

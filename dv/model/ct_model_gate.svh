@@ -1,12 +1,30 @@
 // stream gate schedules on the block time line, after IEEE 802.1Q, 8.6.5.2 stream gates, with the
 // cycle-time extension rule of the enhancements for scheduled traffic
 
+// TBL_GATE entry (89 bits) and TBL_GATE_LIST pool entry (37 bits)
+typedef struct packed {
+  logic [31:0] cycle_ext;
+  logic [31:0] cycle_time;
+  logic [9:0]  count;
+  logic [9:0]  start;
+  logic        open;
+  logic        ipv_valid;
+  pcp_t        ipv;
+} gate_row_t;
+
+typedef struct packed {
+  logic [31:0] interval;
+  logic        open;
+  logic        ipv_valid;
+  pcp_t        ipv;
+} gate_pool_t;
+
 typedef struct {
   bit     open;
   bit     ipv_valid;
   pcp_t   ipv;
   longint interval_ns;
-} gate_entry_t;
+} gate_step_t;
 
 typedef struct {
   bit     open;
@@ -15,9 +33,10 @@ typedef struct {
 } gate_result_t;
 
 class ct_gate_list;
-  gate_entry_t entries[$];
+  gate_step_t entries[$];
   longint cycle_ns;
   longint extension_ns;
+  gate_result_t fixed;
 
   function ct_gate_list copy();
     ct_gate_list c;
@@ -25,7 +44,30 @@ class ct_gate_list;
     c.entries = entries;
     c.cycle_ns = cycle_ns;
     c.extension_ns = extension_ns;
+    c.fixed = fixed;
     return c;
+  endfunction
+
+  // a gate's list as the engine reads it from the pool
+  static function ct_gate_list from_table(gate_row_t row, const ref gate_pool_t pool[GATE_POOL]);
+    ct_gate_list c;
+    c = new();
+    c.cycle_ns = longint'(row.cycle_time);
+    c.extension_ns = longint'(row.cycle_ext);
+    c.fixed = '{open: row.open, ipv_valid: row.ipv_valid, ipv: row.ipv};
+    if (row.count != 0 && row.cycle_time != 0) begin
+      for (int i = 0; i < int'(row.count); i++) begin
+        gate_pool_t entry;
+        entry = pool[(int'(row.start) + i) % GATE_POOL];
+        c.entries.push_back('{open: entry.open, ipv_valid: entry.ipv_valid, ipv: entry.ipv,
+                              interval_ns: longint'(entry.interval)});
+      end
+    end
+    return c;
+  endfunction
+
+  function bit running();
+    return entries.size() != 0 && cycle_ns != 0;
   endfunction
 
   // state at an offset into a cycle; past the last entry the last state holds
@@ -68,11 +110,9 @@ class ct_gate_timeline;
   ct_gate_list lists[$];
   gate_piece_t pieces[$];
   gate_result_t idle_state;
-  longint decision_lead_ns;
 
   function new();
-    idle_state = '{open: 1, ipv_valid: 0, ipv: '0};
-    decision_lead_ns = 0;
+    idle_state = '{open: 0, ipv_valid: 0, ipv: '0};
   endfunction
 
   function gate_result_t state_at(longint t);
@@ -85,7 +125,6 @@ class ct_gate_timeline;
     piece = pieces[found];
     if (piece.fixed) return piece.state;
     cycle = lists[piece.list_index].cycle_ns;
-    if (cycle <= 0) return lists[piece.list_index].at_offset(t - piece.anchor_ns);
     return lists[piece.list_index].at_offset((t - piece.anchor_ns) % cycle);
   endfunction
 
@@ -99,9 +138,9 @@ class ct_gate_timeline;
   endfunction
 
   // A new list starts its first cycle at the effective time. The old cycle before the one that
-  // holds the effective time is stretched to it when that takes at most one extension, unless
-  // its decision point had passed when the commit was armed. Otherwise the old cycle is cut.
-  function void commit(ct_gate_list list, longint effective_ns, longint armed_ns);
+  // holds the effective time is stretched to it when that takes at most one extension, and the
+  // effective time was known at that cycle's start. Otherwise the old cycle is cut.
+  function void commit(ct_gate_list list, longint effective_ns, longint known_ns);
     gate_piece_t piece;
     longint start;
     longint cycle;
@@ -111,7 +150,7 @@ class ct_gate_timeline;
       cycle = old.cycle_ns;
       start = (cycle > 0) ? cycle_start(effective_ns) : effective_ns;
       if (start != effective_ns && effective_ns - start <= old.extension_ns &&
-          armed_ns <= start - cycle - decision_lead_ns && start - cycle >= pieces[pieces.size()-1].from_ns) begin
+          known_ns <= start - cycle && start - cycle >= pieces[pieces.size()-1].from_ns) begin
         piece = '{from_ns: start, anchor_ns: 0, list_index: -1, fixed: 1,
                   state: old.at_offset(cycle - 1)};
         pieces.push_back(piece);
@@ -119,7 +158,7 @@ class ct_gate_timeline;
     end
     lists.push_back(list.copy());
     piece = '{from_ns: effective_ns, anchor_ns: effective_ns, list_index: lists.size() - 1,
-              fixed: 0, state: idle_state};
+              fixed: !list.running(), state: list.fixed};
     pieces.push_back(piece);
   endfunction
 

@@ -13,119 +13,191 @@ module ct_model_tsn_selftest;
     end
   endfunction
 
-  function automatic rcvy_params_t rcvy_params(bit vector, int unsigned history);
-    rcvy_params_t params;
-    params = '{default: 0};
-    params.vector = vector;
-    params.history_length = history;
-    params.reset_timeout_ns = 1_000_000;
-    params.paths = 2;
-    params.latent_difference = 2;
+  function automatic rcvy_entry_t rcvy_params(bit match, logic [5:0] history);
+    rcvy_entry_t params;
+    params = '0;
+    params.match_alg = match;
+    params.hist_len = history;
+    params.reset_ticks = 3;
+    params.latent_paths = 2;
+    params.latent_diff = 2;
+    params.latent_period = 1;
+    params.latent_reset_period = 100;
     return params;
   endfunction
 
   task automatic vector_recovery();
+    ct_rcvy_counts counts;
     ct_rcvy_state state;
-    state = new(rcvy_params(1, 4));
-    check(state.frame(1, 10, 0), "first frame taken by TakeAny");
-    check(!state.frame(1, 10, 10), "duplicate discarded");
-    check(state.frame(1, 12, 20), "gap of two passes");
-    check(state.counts.out_of_order == 1, "gap counted out of order");
-    check(state.frame(1, 11, 30), "late frame in the history passes");
-    check(!state.frame(1, 11, 40), "late duplicate discarded");
-    check(!state.frame(1, 8, 50), "difference -4 is rogue at history 4");
-    check(state.counts.rogue == 1, "rogue counted");
-    check(state.frame(1, 9, 60), "difference -3 is inside the history");
-    check(!state.frame(1, 16, 70), "difference +4 is rogue at history 4");
-    check(state.frame(1, 15, 80), "difference +3 passes");
-    check(state.counts.passed == 5 && state.counts.discarded == 4,
-          $sformatf("passed %0d discarded %0d", state.counts.passed, state.counts.discarded));
+    rcvy_entry_t params;
+    bit doubt;
+    params = rcvy_params(0, 4);
+    counts = new();
+    state = new(counts);
+    check(state.frame(params, 1, 10, -1, doubt), "first frame taken by TakeAny");
+    check(!state.frame(params, 1, 10, -1, doubt), "duplicate discarded");
+    check(state.frame(params, 1, 12, -1, doubt), "gap of two passes");
+    check(counts.lost == 2 && counts.out_of_order == 0, "bits 2 and 3 leave the history unseen");
+    check(state.frame(params, 1, 11, -1, doubt), "late frame in the history passes");
+    check(!state.frame(params, 1, 11, -1, doubt), "late duplicate discarded");
+    check(!state.frame(params, 1, 8, -1, doubt), "difference -4 is rogue at history 4");
+    check(state.frame(params, 1, 9, -1, doubt), "difference -3 is inside the history");
+    check(!state.frame(params, 1, 16, -1, doubt), "difference +4 is rogue at history 4");
+    check(state.frame(params, 1, 15, -1, doubt), "difference +3 passes");
+    check(counts.passed == 5 && counts.discarded == 4 && counts.rogue == 2 &&
+          counts.out_of_order == 2 && counts.lost == 2,
+          $sformatf("passed %0d discarded %0d rogue %0d out of order %0d lost %0d", counts.passed,
+                    counts.discarded, counts.rogue, counts.out_of_order, counts.lost));
+    check(state.history == 32'b1001, "history after a shift of three");
+    check(!state.frame(params, 1, 16'h0000, -1, doubt) && counts.tagless == 0,
+          "far number is rogue");
+    check(!state.frame(params, 0, 0, -1, doubt) && counts.tagless == 1, "tagless discarded");
+    params.take_no_seq = 1;
+    check(state.frame(params, 0, 0, -1, doubt) && counts.tagless == 2, "tagless taken");
 
-    // rollover: 65534, 65535, 0, 1 and a late 65535
-    state = new(rcvy_params(1, 8));
-    check(state.frame(1, 16'hfffe, 0), "rollover first");
-    check(state.frame(1, 16'hffff, 1), "rollover 65535");
-    check(state.frame(1, 16'h0000, 2), "rollover 0");
-    check(!state.frame(1, 16'hffff, 3), "65535 again after the wrap");
-    check(state.frame(1, 16'h0001, 4), "rollover 1");
-    check(state.counts.out_of_order == 0, "no reorder across the wrap");
+    // rollover
+    params = rcvy_params(0, 8);
+    counts = new();
+    state = new(counts);
+    check(state.frame(params, 1, 16'hfffe, -1, doubt), "rollover first");
+    check(state.frame(params, 1, 16'hffff, -1, doubt), "rollover 65535");
+    check(state.frame(params, 1, 16'h0000, -1, doubt), "rollover 0");
+    check(!state.frame(params, 1, 16'hffff, -1, doubt), "65535 again after the wrap");
+    check(state.frame(params, 1, 16'h0001, -1, doubt) && !doubt, "rollover 1");
+    check(counts.out_of_order == 0 && counts.lost == 3,
+          "numbers before the first frame leave the history as lost, none across the wrap");
 
-    // reset timeout then a wrapped number is taken by TakeAny
-    check(!state.timed_out(4 + 999_999), "timeout not yet");
-    check(state.timed_out(4 + 1_000_000), "timeout reached");
-    state.timeout();
-    check(state.frame(1, 16'hffff, 2_000_000), "after the timeout TakeAny takes 65535");
-    check(state.counts.resets == 1, "reset counted");
+    // the third visit after the last pass resets, and a wrapped number is then taken
+    void'(state.visit(params, 1));
+    void'(state.visit(params, 2));
+    check(!state.take_any, "two visits keep the state");
+    void'(state.visit(params, 3));
+    check(state.take_any && counts.resets_lo == 1 && counts.resets_hi == 1, "timeout reset");
+    check(state.frame(params, 1, 16'hffff, -1, doubt), "after the timeout TakeAny takes 65535");
+
+    // a pass that may precede the visit of its tick leaves the timer uncertain by one
+    void'(state.frame(params, 1, 16'h0000, 4, doubt));
+    void'(state.visit(params, 4));
+    check(state.reset_lo == 2 && state.reset_hi == 3, "timer range");
+    void'(state.visit(params, 5));
+    void'(state.visit(params, 6));
+    check(state.reset_doubt && !state.take_any && counts.resets_hi == 2 && counts.resets_lo == 1,
+          "reset in doubt");
+    void'(state.visit(params, 7));
+    check(state.take_any && counts.resets_lo == 2 && counts.resets_hi == 2, "reset certain");
   endtask
 
   task automatic match_recovery();
+    ct_rcvy_counts counts;
     ct_rcvy_state state;
-    state = new(rcvy_params(0, 1));
-    check(state.frame(1, 100, 0), "match first");
-    check(!state.frame(1, 100, 1), "match duplicate");
-    check(state.frame(1, 102, 2), "match gap");
-    check(state.frame(1, 101, 3), "match older number passes");
-    check(state.counts.out_of_order == 2, "match out of order twice");
-    check(state.frame(1, 100, 4), "match only discards a difference of zero");
+    rcvy_entry_t params;
+    bit doubt;
+    params = rcvy_params(1, 1);
+    counts = new();
+    state = new(counts);
+    check(state.frame(params, 1, 100, -1, doubt) && !doubt, "match first");
+    check(!state.frame(params, 1, 100, -1, doubt), "match duplicate");
+    check(state.frame(params, 1, 102, -1, doubt), "match gap");
+    check(state.frame(params, 1, 101, -1, doubt), "match older number passes");
+    check(state.frame(params, 1, 100, -1, doubt), "match only discards a difference of zero");
+    check(counts.out_of_order == 3, "match out of order three times");
   endtask
 
   task automatic latent_error();
+    ct_rcvy_counts counts;
     ct_rcvy_state state;
-    state = new(rcvy_params(1, 4));
-    state.latent_reset();
+    rcvy_entry_t params;
+    bit doubt;
+    params = rcvy_params(0, 4);
+    params.latent_en = 1;
+    counts = new();
+    state = new(counts);
+    check(state.visit(params, 1) == ALARM_NO && counts.latent_resets_lo == 1,
+          "first visit tests and resets");
     for (int i = 0; i < 10; i++) begin
-      void'(state.frame(1, 16'(i), 10 * i));
-      void'(state.frame(1, 16'(i), 10 * i + 5));
+      void'(state.frame(params, 1, 16'(i), -1, doubt));
+      void'(state.frame(params, 1, 16'(i), -1, doubt));
     end
-    check(!state.latent_error(), "two healthy paths");
-    for (int i = 10; i < 13; i++) void'(state.frame(1, 16'(i), 10 * i));
-    check(state.latent_error(), "one path silent for three frames");
-    state.latent_reset();
-    check(!state.latent_error(), "latent reset takes a new base");
+    check(state.visit(params, 2) == ALARM_NO, "two healthy paths");
+    for (int i = 10; i < 13; i++) void'(state.frame(params, 1, 16'(i), -1, doubt));
+    check(state.visit(params, 3) == ALARM_YES, "one path silent for three frames");
+
+    // a frame that may come after the test leaves its outcome open
+    params.latent_reset_period = 1;
+    counts = new();
+    state = new(counts);
+    void'(state.visit(params, 1));
+    void'(state.frame(params, 1, 16'd1, -1, doubt));
+    void'(state.frame(params, 1, 16'd2, -1, doubt));
+    void'(state.frame(params, 1, 16'd3, 2, doubt));
+    check(!doubt, "no reset timeout in doubt");
+    check(state.visit(params, 2) == ALARM_MAYBE, "a frame on either side of the test");
+    check(state.diff_lo == 0 && state.diff_hi == 1, "difference after a reset in doubt");
   endtask
 
+  function automatic meter_param_t meter_params(logic [23:0] cir, logic [19:0] cbs, logic [23:0] eir,
+                                                logic [19:0] ebs);
+    meter_param_t params;
+    params = '0;
+    params.cir = cir;
+    params.cbs = cbs;
+    params.eir = eir;
+    params.ebs = ebs;
+    return params;
+  endfunction
+
+  function automatic color_e offer(ct_meter_state state, meter_param_t params, longint at, int length,
+                                   bit dei = 0);
+    meter_result_t r;
+    r = state.offer(params, at, at, length, dei);
+    check(r.certain, $sformatf("meter result at %0d ns certain", at));
+    return r.color;
+  endfunction
+
+  // rates of 1,024 units are one byte every 1,024 ns
   task automatic meter();
     ct_meter_state state;
-    meter_params_t params;
-    params = '{default: 0};
-    params.cir = 8_000_000;
-    params.cbs = 1000;
-    params.eir = 8_000_000;
-    params.ebs = 500;
-    state = new(params);
-    check(state.offer(0, 1000, 0) == COLOR_GREEN, "full committed bucket");
-    check(state.offer(1000, 1, 0) == COLOR_GREEN, "one byte refilled in 1 us");
-    check(state.offer(2000, 2, 0) == COLOR_YELLOW, "one byte short of green");
-    check(state.offer(2000, 499, 0) == COLOR_RED, "one byte short of yellow");
-    check(state.offer(2000, 498, 0) == COLOR_YELLOW, "exact excess");
+    meter_param_t params;
+    meter_result_t r;
+    params = meter_params(1024, 1000, 1024, 500);
+    state = new();
+    check(offer(state, params, 0, 1000) == COLOR_GREEN, "full committed bucket");
+    check(offer(state, params, 1024, 1) == COLOR_GREEN, "one byte refilled in 1,024 ns");
+    check(offer(state, params, 2048, 2) == COLOR_YELLOW, "one byte short of green");
+    check(offer(state, params, 2048, 499) == COLOR_RED, "one byte short of yellow");
+    check(offer(state, params, 2048, 498) == COLOR_YELLOW, "exact excess");
+    r = state.offer(params, 2048, 4096, 2, 0);
+    check(!r.certain, "green only if metered late");
 
-    // color aware: a DEI frame never takes green
     params.color_aware = 1;
-    state = new(params);
-    check(state.offer(0, 100, 1) == COLOR_YELLOW, "aware DEI frame is yellow");
-    check(state.offer(0, 100, 0) == COLOR_GREEN, "aware green frame");
-
-    // coupling moves the committed overflow into the excess bucket
+    state = new();
+    check(offer(state, params, 0, 100, 1) == COLOR_YELLOW, "aware DEI frame is yellow");
+    check(offer(state, params, 0, 100, 0) == COLOR_GREEN, "aware green frame");
     params.color_aware = 0;
-    params.eir = 0;
-    params.coupling = 1;
-    state = new(params);
-    check(state.offer(0, 1000, 0) == COLOR_GREEN, "coupled: committed emptied");
-    check(state.offer(0, 500, 0) == COLOR_YELLOW, "coupled: excess emptied");
-    check(state.offer(1_500_000, 1000, 0) == COLOR_GREEN, "coupled: committed refilled");
-    check(state.offer(1_500_000, 500, 0) == COLOR_YELLOW, "coupled: 500 bytes of overflow");
-    params.coupling = 0;
-    state = new(params);
-    void'(state.offer(0, 1000, 0));
-    void'(state.offer(0, 500, 0));
-    check(state.offer(1_500_000, 1000, 0) == COLOR_GREEN, "uncoupled: committed refilled");
-    check(state.offer(1_500_000, 500, 0) == COLOR_RED, "uncoupled: excess stays empty");
+    state = new();
+    check(offer(state, params, 0, 100, 1) == COLOR_GREEN, "blind DEI frame is green");
 
-    // mark all red
-    params.mark_all_red_en = 1;
-    state = new(params);
-    check(state.offer(0, 2000, 0) == COLOR_RED, "too long for both buckets");
-    check(state.offer(0, 10, 0) == COLOR_RED, "every later frame red");
+    params = meter_params(1024, 1000, 0, 500);
+    params.coupling = 1;
+    state = new();
+    check(offer(state, params, 0, 1000) == COLOR_GREEN, "coupled: committed emptied");
+    check(offer(state, params, 0, 500) == COLOR_YELLOW, "coupled: excess emptied");
+    check(offer(state, params, 1_500_000, 1000) == COLOR_GREEN, "coupled: committed refilled");
+    check(offer(state, params, 1_500_000, 465) == COLOR_RED, "coupled: 464.8 bytes of overflow");
+    check(offer(state, params, 1_500_000, 464) == COLOR_YELLOW, "coupled: 464 bytes fit");
+    params.coupling = 0;
+    state = new();
+    void'(offer(state, params, 0, 1000));
+    void'(offer(state, params, 0, 500));
+    check(offer(state, params, 1_500_000, 1000) == COLOR_GREEN, "uncoupled: committed refilled");
+    check(offer(state, params, 1_500_000, 1) == COLOR_RED, "uncoupled: excess stays empty");
+
+    params = meter_params(0, 100, 0, 0);
+    params.mark_red_en = 1;
+    state = new();
+    check(offer(state, params, 0, 101) == COLOR_RED, "too long for both buckets");
+    check(offer(state, params, 0, 10) == COLOR_RED, "every later frame red");
+    check(offer(state, params, 64'h1_0000_0000, 10) == COLOR_RED, "even with full buckets");
   endtask
 
   task automatic gate();
@@ -144,7 +216,7 @@ module ct_model_tsn_selftest;
     second.entries.push_back('{open: 1, ipv_valid: 0, ipv: 0, interval_ns: 700});
 
     timeline = new();
-    check(timeline.state_at(0).open, "open before any list");
+    check(!timeline.state_at(0).open, "closed before any list");
     timeline.commit(first, 0, 0);
     check(timeline.state_at(999).open && timeline.state_at(999).ipv == 5, "first entry");
     check(!timeline.state_at(1000).open, "second entry from its first nanosecond");
