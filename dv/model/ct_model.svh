@@ -891,6 +891,10 @@ class ct_model;
       TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_STREAM_CNT, TBL_RCVY_CNT: begin
         st = tsn.table_command(pending.tbl, pending.op, pending.view, pending.index, pending.data,
                                data, mask);
+        if (known && obs_status == TST_BAD_OP && tsn.probing) begin
+          st   = TST_BAD_OP;
+          mask = '0;
+        end
         if (st == TST_OK) rsp_index = int'(pending.index);
       end
 

@@ -71,6 +71,8 @@ class ct_model_tsn;
   longint          next_tick;
   longint          now_ns;
   alarm_e          latent_irq;
+  // a probe of a table may find the feature not built
+  bit              probing;
   string           warnings[$];
 
   function new();
@@ -98,6 +100,7 @@ class ct_model_tsn;
     meter_written.delete();
     warnings.delete();
     latent_irq = ALARM_NO;
+    probing    = 0;
     now_ns     = start_ns;
     next_tick  = start_ns / RCVY_TICK_NS + 1;
   endfunction

@@ -7,6 +7,7 @@ class ct_scoreboard;
   int            unexpected;
   int            dropped;
   string         errors     [        $];
+  ct_copy        last_match;
   int            csv_fd;
   ct_pcap_writer rx_pcap    [NUM_PORTS];
   ct_pcap_writer tx_pcap    [NUM_PORTS];
@@ -107,6 +108,7 @@ class ct_scoreboard;
     best_key   = -1;
     best_depth = 0;
     best_id    = 0;
+    last_match = null;
     index      = tx_index[port]++;
     if (csv_fd != 0 && tx_pcap[port] != null) tx_pcap[port].write(f, longint'(now_ns));
 
@@ -172,6 +174,7 @@ class ct_scoreboard;
 
     for (int i = 0; i < best_depth; i++) skip(flows[best_key].pop_front());
     c = flows[best_key].pop_front();
+    last_match = c;
     if (flows[best_key].size() == 0) flows.delete(best_key);
     matched++;
     if (c.preempt != preempt && !model.preempt_allowed(port, c.tc, c.first_ns, preempt)) begin

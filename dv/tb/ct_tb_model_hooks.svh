@@ -35,6 +35,7 @@ function automatic void model_tx(ct_tb_frame frame);
       )) begin
     model_fail("scoreboard", scoreboard.errors);
   end
+  tsn_tx_check(frame);
 endfunction
 
 function automatic int unsigned model_outstanding();

@@ -15,6 +15,21 @@
 `include "ct_test_tx_two_contexts.sv"
 `include "ct_test_target_load.sv"
 `include "ct_test_learn_burst.sv"
+`include "ct_tb_tsn.svh"
+`include "ct_test_rcvy_two_paths_line_rate.sv"
+`include "ct_test_rcvy_history_once.sv"
+`include "ct_test_rcvy_seq_rollover_timeout.sv"
+`include "ct_test_rcvy_latent_error.sv"
+`include "ct_test_rcvy_commit_changed.sv"
+`include "ct_test_rcvy_commit_in_flight.sv"
+`include "ct_test_frer_rtag_tshark.sv"
+`include "ct_test_meter_conformance.sv"
+`include "ct_test_meter_back_to_back.sv"
+`include "ct_test_stream_gate_first_byte.sv"
+`include "ct_test_stream_gate_short_intervals.sv"
+`include "ct_test_stream_gate_move_commit.sv"
+`include "ct_test_drop_reasons_balance.sv"
+`include "ct_test_commit_random_load.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -36,6 +51,20 @@ task automatic run_test(input string name);
     "target_load_64": test_target_load_64();
     "target_load_1518": test_target_load_1518();
     "learn_burst": test_learn_burst();
+    "rcvy_two_paths_line_rate": test_rcvy_two_paths_line_rate();
+    "rcvy_history_once": test_rcvy_history_once();
+    "rcvy_seq_rollover_timeout": test_rcvy_seq_rollover_timeout();
+    "rcvy_latent_error": test_rcvy_latent_error();
+    "rcvy_commit_changed": test_rcvy_commit_changed();
+    "rcvy_commit_in_flight": test_rcvy_commit_in_flight();
+    "frer_rtag_tshark": test_frer_rtag_tshark();
+    "meter_conformance": test_meter_conformance();
+    "meter_back_to_back": test_meter_back_to_back();
+    "stream_gate_first_byte": test_stream_gate_first_byte();
+    "stream_gate_short_intervals": test_stream_gate_short_intervals();
+    "stream_gate_move_commit": test_stream_gate_move_commit();
+    "drop_reasons_balance": test_drop_reasons_balance();
+    "commit_random_load": test_commit_random_load();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
