@@ -15,7 +15,7 @@ MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg
 
-.PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load clean
+.PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load target-commit clean
 
 all: lint elab test
 
@@ -49,7 +49,15 @@ test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
 target-load:
-	bash dv/tb/run.sh $(BUILD)/top dv/tests/targets.list
+	mkdir -p $(BUILD)/top
+	grep -v '^commit_random_load ' dv/tests/targets.list > $(BUILD)/top/target_load.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/top/target_load.list
+
+# 200 random commits under full load, outside per-landing CI
+target-commit:
+	mkdir -p $(BUILD)/top
+	grep '^commit_random_load ' dv/tests/targets.list > $(BUILD)/top/target_commit.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/top/target_commit.list
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:

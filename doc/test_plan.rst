@@ -75,6 +75,46 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        mid-frame (DR-3)
    * - target_load_64, target_load_1518
      - full line rate on all eight ports at reduced frame counts (target 1)
+   * - rcvy_two_paths_line_rate
+     - two member streams on the 10G ports at line rate with loss, duplication, swapped
+       neighbours and rogue copies; every number leaves once and the recovery counters
+       match
+   * - rcvy_history_once
+     - random loss, repeats and late copies on two member streams, vector and match
+       algorithms, against the at-most-once rule (two seeds)
+   * - rcvy_seq_rollover_timeout
+     - numbers wrap from 65,535 to 0 while the reset timer runs, and across a reset
+       timeout, with a late copy from before the wrap
+   * - rcvy_latent_error
+     - no latent error while both paths deliver, IRQ_STATUS bit 2 and ``irq_o`` once one
+       path is silent, and quiet again after the next latent error reset
+   * - rcvy_commit_changed
+     - across one commit a changed stream restarts from TakeAny and an unchanged stream
+       loses and doubles nothing
+   * - rcvy_commit_in_flight
+     - a copy whose first byte precedes the flip is discarded under the old state, and the
+       first new-version frame is taken by the new state (DR-16)
+   * - frer_rtag_tshark
+     - sequence generation, splitting, inserted, kept and removed R-TAGs, decoded by
+       tshark from the output pcaps
+   * - meter_conformance
+     - green, yellow and red boundaries, color-blind and color-aware, coupling, drop on
+       yellow, mark all red, and the reset of a written meter at a commit
+   * - meter_back_to_back
+     - two frames of one stream from two ports reach one meter in consecutive cycles
+       (DR-12)
+   * - stream_gate_first_byte
+     - gate states and internal priority values at first-byte times a few cycles around
+       every transition, and a gate without a list
+   * - stream_gate_short_intervals
+     - 1,514-byte frames on a 1G port against 10 us gate intervals (DR-13)
+   * - stream_gate_move_commit
+     - a stream moved to another gate in the same commit as that gate's new schedule, with
+       first bytes on both sides of the flip
+   * - drop_reasons_balance
+     - every drop reason in one run, with the per-port and per-stream counter balances
+   * - commit_random_load
+     - random commits under full load on all eight ports (target 4, four commits here)
 
 Every traffic test ends with the same checks: every frame predicted by the model has left
 on the right port and stream in flow order and nothing else has, all 160 counters equal
@@ -161,7 +201,8 @@ Invariants
        RX_PASSED plus drops, TX_ENQUEUED against TX_EXPRESS plus TX_PREEMPT, and every
        counter against the model)
    * - recovery passes each sequence number at most once within its history
-     - planned with sequence recovery (rcvy_history_once)
+     - a check of every output frame of a recovering stream in every test that has one,
+       and rcvy_history_once
 
 Targets
 -------
@@ -183,8 +224,8 @@ Targets
      - gcl_gate_open_start (planned)
      - not built yet
    * - 4, 200 random commits under full load
-     - commit_random_load (planned)
-     - not built yet
+     - commit_random_load (``dv/tests/targets.list``)
+     - ``make target-commit`` (outside per-landing CI)
 
 Planned tests
 -------------
@@ -201,9 +242,6 @@ specification already gives for them.
    * - commit_edit_binding
      - a queued frame keeps the tagging of its first-byte version when a commit changes
        its port's untagged set (DR-7)
-   * - commit_random_load
-     - 200 random commits under full load, each effective in its cycle on every port, no
-       loss or duplication on unchanged streams (target 4)
    * - gcl_gate_open_start
      - a scheduled frame starts within 2 cycles of its gate opening, and none runs past
        its gate's close (target 3)
@@ -222,9 +260,6 @@ specification already gives for them.
    * - gcl_commit_long_head
      - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
        instead of blocking its class under the new, shorter window (DR-15)
-   * - rcvy_commit_in_flight
-     - a frame of a changed stream in flight across the commit uses the old recovery
-       state, and new-version frames start from reset (DR-16)
    * - rcvy_back_to_back_ports
      - two copies of one sequence number from two ports start in consecutive cycles, and
        only one passes (recovery pipeline forwarding)
@@ -245,17 +280,6 @@ specification already gives for them.
    * - gcl_time_step_forward
      - a forward jump of more than 16 ns and less than one second restarts every schedule
        (DR-19)
-   * - meter_back_to_back
-     - two frames of one stream on two ports hit one meter in consecutive cycles (DR-12)
-   * - stream_gate_short_intervals
-     - the gate state at the first byte is used when several transitions pass during a
-       long frame (DR-13)
-   * - stream_gate_move_commit
-     - a stream moved to another gate in the same commit as that gate's new schedule
-   * - rcvy_seq_rollover_timeout
-     - 16-bit sequence rollover during a reset timeout
-   * - rcvy_history_once
-     - recovery passes each sequence number at most once within its history
 
 Sequence recovery is model-checked before its RTL is written. The two Murphi models (the
 protocol, and the recovery pipeline cycle by cycle) are in ``model`` and run with

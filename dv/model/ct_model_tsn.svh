@@ -26,8 +26,10 @@ class ct_tsn_cfg;
   gate_pool_t   pool [GATE_POOL];
   meter_param_t meter[NUM_METERS];
   rcvy_entry_t  rcvy [NUM_STREAMS];
-  // recovery state of each stream for frames bound to this view
+  // recovery state of each stream for frames bound to this view, and the streams whose
+  // state the flip into this view replaced
   ct_rcvy_state rcvy_state[int];
+  bit           changed[int];
 
   function new();
     foreach (gate[i]) gate[i] = '0;
@@ -124,11 +126,24 @@ class ct_model_tsn;
     return rcvy_counts[stream];
   endfunction
 
+  // versions between two changes of a stream share one state, also when a frame of an older
+  // version is the first to need it
   function ct_rcvy_state rcvy_state(int version, int stream);
-    ct_tsn_cfg view;
-    view = versions[version];
-    if (!view.rcvy_state.exists(stream)) view.rcvy_state[stream] = new(counts_of(stream));
-    return view.rcvy_state[stream];
+    int first;
+    int last;
+    ct_rcvy_state state;
+    if (versions[version].rcvy_state.exists(stream)) return versions[version].rcvy_state[stream];
+    first = version;
+    while (first > 0 && !versions[first].changed.exists(stream)) first--;
+    last = version;
+    while (last + 1 < versions.size() && !versions[last+1].changed.exists(stream)) last++;
+    state = null;
+    for (int v = first; v <= last; v++) begin
+      if (state == null && versions[v].rcvy_state.exists(stream)) state = versions[v].rcvy_state[stream];
+    end
+    if (state == null) state = new(counts_of(stream));
+    for (int v = first; v <= last; v++) versions[v].rcvy_state[stream] = state;
+    return state;
   endfunction
 
   // timer sweep: a round starts at every tick and visits every stream within its round time
@@ -178,6 +193,7 @@ class ct_model_tsn;
     foreach (last.rcvy_state[s]) if (!stream_changed.exists(s)) next.rcvy_state[s] = last.rcvy_state[s];
     foreach (stream_changed[s]) begin
       next.rcvy_state[s] = new(counts_of(s));
+      next.changed[s] = 1;
       if (blocked.exists(s)) blocked.delete(s);
     end
     foreach (meter_written[m]) meter_fresh_ns[m] = at_ns;

@@ -200,6 +200,125 @@ module ct_model_tsn_selftest;
     check(offer(state, params, 64'h1_0000_0000, 10) == COLOR_RED, "even with full buckets");
   endtask
 
+
+  // the whole model through its register and frame interface
+  ct_model model;
+  ct_scoreboard sb;
+  longint now;
+
+  function automatic void wr(logic [15:0] addr, logic [31:0] data);
+    check(model.apb_write(addr, data, 4'hF, now, 0), $sformatf("write 0x%04x", addr));
+  endfunction
+
+  function automatic void rd(logic [15:0] addr, logic [31:0] data);
+    check(model.apb_read(addr, now, data, 0), $sformatf("read 0x%04x = 0x%08x", addr, data));
+  endfunction
+
+  function automatic void table_cmd(tbl_id_e tbl, tbl_op_e op, int index, tbl_data_t data,
+                                    tbl_status_e status);
+    for (int i = 0; i < TBL_WORDS; i++) wr(REG_TBL_DATA + 16'(4 * i), data[32*i+:32]);
+    wr(REG_TBL_INDEX, 32'(index));
+    wr(REG_TBL_CMD, {1'b1, 23'd0, 1'b0, 3'(op), 4'(tbl)});
+    rd(REG_TBL_STATUS, {16'(index), 12'd0, status, 1'b0});
+  endfunction
+
+  function automatic void commit();
+    logic [63:0] at;
+    at = 64'(now + 2 * COMMIT_LEAD_NS);
+    wr(REG_COMMIT_TIME_LO, at[31:0]);
+    wr(REG_COMMIT_TIME_HI, at[63:32]);
+    wr(REG_COMMIT_CYCLE, 0);
+    wr(REG_COMMIT_CTRL, 1);
+    now = longint'(at) + 1000;
+    model.advance_time(now);
+    rd(REG_COMMIT_STATUS, 32'h0000_0004);
+    now += 1000;
+    model.advance_time(now);
+  endfunction
+
+  function automatic byte_q_t rtag_frame(mac_t da, seq_t seq, int length);
+    byte_q_t body;
+    body = ct_frame::payload(length - 14, int'(seq));
+    return ct_frame::add_rtag(ct_frame::eth(da, 48'h02_00_00_00_00_aa, 16'h88b5, body), seq);
+  endfunction
+
+  function automatic ct_prediction frame(int port, byte_q_t f, longint gap_ns = 2_000);
+    ct_prediction p;
+    p = sb.rx_frame(port, f, 0, now, now + 100);
+    now += gap_ns;
+    model.advance_time(now);
+    return p;
+  endfunction
+
+  task automatic integration();
+    localparam mac_t Da = 48'h02_00_00_00_00_d0;
+    stream_cfg_t scfg;
+    sid_entry_t sid;
+    rcvy_entry_t params;
+    tbl_data_t data;
+    fdb_entry_t fdb;
+    ct_prediction p;
+    model = new();
+    sb = new(model);
+    now = 1_000;
+    model.advance_time(now);
+
+    // a recovering stream to port 3 whose R-TAG is kept there
+    scfg = '0;
+    scfg.seq_rcvy_en = 1;
+    scfg.rtag_ports = 8'h08;
+    data = '0;
+    data[$bits(stream_cfg_t)-1:0] = scfg;
+    table_cmd(TBL_STREAM, TOP_WRITE, 7, data, TST_OK);
+    params = '0;
+    params.hist_len = 4;
+    params.latent_paths = 2;
+    data = '0;
+    data[$bits(rcvy_entry_t)-1:0] = params;
+    table_cmd(TBL_RCVY, TOP_WRITE, 7, data, TST_OK);
+    sid = '0;
+    sid.stream = 7;
+    sid.key.method = SID_METHOD_DEST;
+    sid.key.mac = Da;
+    sid.key.vid = 1;
+    data = '0;
+    data[$bits(sid_entry_t)-1:0] = sid;
+    for (int i = 0; i < TBL_WORDS; i++) wr(REG_TBL_DATA + 16'(4 * i), data[32*i+:32]);
+    wr(REG_TBL_INDEX, 0);
+    wr(REG_TBL_CMD, {1'b1, 23'd0, 1'b0, 3'(TOP_INSERT), 4'(TBL_SID)});
+    void'(model.apb_read(REG_TBL_STATUS, now, {16'd0, 12'd0, TST_OK, 1'b0}, 0));
+    fdb = '{is_static: 1, ports: 8'h08, vid: 1, mac: Da};
+    data = '0;
+    data[$bits(fdb_entry_t)-1:0] = fdb;
+    for (int i = 0; i < TBL_WORDS; i++) wr(REG_TBL_DATA + 16'(4 * i), data[32*i+:32]);
+    wr(REG_TBL_CMD, {1'b1, 23'd0, 1'b0, 3'(TOP_INSERT), 4'(TBL_FDB)});
+    void'(model.apb_read(REG_TBL_STATUS, now, {16'd0, 12'd0, TST_OK, 1'b0}, 0));
+    commit();
+
+    // copies of 5 on ports 0 and 1, then 6 on port 1 only
+    p = frame(0, rtag_frame(Da, 5, 80));
+    check(!p.dropped() && p.copies.size() == 1 && p.copies[0].out_port == 3 && p.copies[0].rtag,
+          "first copy passes to port 3 with its R-TAG");
+    p = frame(1, rtag_frame(Da, 5, 80));
+    check(p.reason == DROP_SEQ_DISCARD, "second copy discarded");
+    p = frame(1, rtag_frame(Da, 6, 80));
+    check(!p.dropped(), "next number passes");
+    check(model.cnt_lo[1][CNT_DROP_SEQ_DISCARD] == 1, "discard counted on port 1");
+
+    // counters through the table, and a changed stream starting over after a commit
+    data = '0;
+    table_cmd(TBL_RCVY_CNT, TOP_READ, 7, data, TST_OK);
+    rd(REG_TBL_DATA, 2);
+    rd(REG_TBL_DATA + 4, 1);
+    table_cmd(TBL_STREAM, TOP_WRITE, 7, {397'd0, scfg}, TST_OK);
+    commit();
+    p = frame(0, rtag_frame(Da, 1000, 80));
+    check(!p.dropped(), "changed stream takes any number after the commit");
+    p = frame(0, rtag_frame(Da, 3000, 80));
+    check(p.reason == DROP_SEQ_DISCARD, "rogue number after that");
+    check(model.error_count() == 0, "no model error");
+  endtask
+
   task automatic gate();
     ct_gate_timeline timeline;
     ct_gate_list first;
@@ -250,6 +369,7 @@ module ct_model_tsn_selftest;
     latent_error();
     meter();
     gate();
+    integration();
     if (failures == 0) $display("PASS ct_model_tsn_selftest: %0d checks", checks);
     else $display("FAIL ct_model_tsn_selftest: %0d of %0d checks", failures, checks);
     $finish;
