@@ -48,8 +48,7 @@ task automatic rcvy_write(input stream_t stream, input rcvy_entry_t params);
   tsn_write(TBL_RCVY, stream, tbl_data_t'(params));
 endtask
 
-// A list of (open, interval) steps from pool index start, and the gate that runs it. The
-// model checks every read back through the table mirror.
+// a list of (open, interval) steps from pool index start, and the gate that runs it
 task automatic gate_list(input int unsigned gate, input int unsigned start, input bit open[$],
                          input longint interval_ns[$], input longint cycle_ns,
                          input longint extension_ns = 0, input pcp_t ipv[$] = {},
@@ -168,16 +167,19 @@ endtask
 
 // A number may pass again on one port only after a reset: a new recovery state from a commit
 // (selected by the version of the copy that passed), or a reset timeout, which needs the stream
-// to have passed nothing for at least the shortest timeout.
+// to have passed nothing for at least the shortest timeout. Frames the scoreboard rejects are
+// checked too.
 function automatic void rcvy_once_check(ct_tb_frame frame);
   tsn_sent_t sent;
   string key;
   int version;
   longint gap;
-  if (!tsn_sent.exists(frame.id) || scoreboard.last_match == null) return;
+  if (!tsn_sent.exists(frame.id)) return;
   sent = tsn_sent[frame.id];
   if (!rcvy_watch_history.exists(sent.stream)) return;
-  version = model.tsn.version_at(scoreboard.last_match.first_ns);
+  // a frame the model did not predict is taken under the version in force when it left
+  version = model.tsn.version_at((scoreboard.last_match != null) ?
+                                 scoreboard.last_match.first_ns : longint'(frame.first_time));
   key = $sformatf("%0d/%0d/%0d", sent.stream, frame.port,
                   model.tsn.rcvy_state(version, sent.stream).id);
   rcvy_once_checked++;

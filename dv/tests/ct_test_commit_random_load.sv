@@ -15,14 +15,15 @@ task automatic test_commit_random_load();
   int unsigned anchor_sent[NUM_PORTS];
   int unsigned changes[string];
   string missing;
+  tbl_id_e probed[$] = '{TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY};
 
   if (!$value$plusargs("commits=%d", commits)) commits = 4;
   start_dut();
   foreach (anchor_sent[p]) anchor_sent[p] = 0;
-  for (int t = int'(TBL_GATE); t <= int'(TBL_RCVY_CNT); t++) begin
+  foreach (probed[i]) begin
     bit present;
-    feature_probe(tbl_id_e'(t), present);
-    built[tbl_id_e'(t)] = present;
+    feature_probe(probed[i], present);
+    built[probed[i]] = present;
   end
 
   // every port sends tagged R-TAG frames to its neighbour; host 0 of each port is the anchor
@@ -86,10 +87,13 @@ task automatic test_commit_random_load();
   if (!built[TBL_GATE]) missing = {missing, " stream gates,"};
   if (!built[TBL_METER]) missing = {missing, " meters,"};
   if (!built[TBL_RCVY]) missing = {missing, " recovery parameters,"};
-  if (!built[TBL_GCL]) missing = {missing, " port gate control lists,"};
   $display("commit target: %0d commits under full load, %0d frames", commits, frames_sent);
   foreach (changes[kind]) $display("commit target: %0d changes of %s", changes[kind], kind);
-  if (missing != "") $display("commit target: not exercised, not built:%s", missing.substr(0, missing.len() - 2));
+  if (missing != "") begin
+    $display("commit target: not exercised, not built:%s", missing.substr(0, missing.len() - 2));
+  end
+  $display("commit target: not exercised by this test: port gate control lists, shapers, %s",
+           "oversize blocking and splitting");
 endtask
 
 function automatic mac_t load_host(input int unsigned port, input int unsigned host);
@@ -97,8 +101,9 @@ function automatic mac_t load_host(input int unsigned port, input int unsigned h
 endfunction
 
 // One staging of random changes across the tables. Edits never lengthen a frame, so the ports
-// stay at line rate without queues growing: R-TAGs are kept or removed, tags are rewritten in
-// place or removed, and drops only thin the traffic. Meters are either generous enough never
+// stay at line rate without queues growing: R-TAGs are kept or removed and their numbers may
+// be replaced by generated ones, tags are rewritten in place or removed, and drops only thin
+// the traffic. Meters are either generous enough never
 // to leave green in the run or have no tokens at all, so a reset at the flip cannot change a
 // color.
 task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned changes[string]);
@@ -118,7 +123,7 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
     config_entry = '0;
     config_entry.rtag_ports = $urandom_range(1) ? '1 : '0;
     config_entry.rewrite_en = $urandom_range(1);
-    config_entry.rw_da = load_host(port ^ 1, $urandom_range(HOSTS - 1));
+    config_entry.rw_da = load_host(port ^ 1, $urandom_range(HOSTS - 1, 1));
     config_entry.rw_vid = VID;
     config_entry.rw_pcp = pcp_t'($urandom_range(7));
     config_entry.max_sdu = ($urandom_range(3) == 0) ? len_t'(120) : '0;
@@ -135,9 +140,11 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
     if (built[TBL_RCVY]) begin
       rcvy_entry_t params;
       config_entry.seq_rcvy_en = $urandom_range(1);
+      config_entry.seq_gen_en = $urandom_range(3) == 0;
       params = rcvy_params($urandom_range(32, 1), 0, $urandom_range(1));
       rcvy_write(stream, params);
       changes["recovery parameters"]++;
+      changes["sequence generation"] += config_entry.seq_gen_en;
     end
     stream_write(stream, config_entry);
     changes["stream filters and edits"]++;

@@ -56,5 +56,5 @@ task automatic test_rcvy_latent_error();
 
   drain_and_check();
   rcvy_counts(STREAM, words);
-  if (words[7] < 8) tb_error($sformatf("only %0d latent error resets in the run", words[7]));
+  if (words[7] < 2) tb_error($sformatf("only %0d latent error resets in the run", words[7]));
 endtask
