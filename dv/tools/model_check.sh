@@ -11,7 +11,8 @@ mkdir -p "$build"
 cd "$root"
 
 sources="rtl/ct_pkg.sv dv/model/ct_model_pkg.sv"
-flags="--binary --timing -Wall +incdir+rtl +incdir+dv/model"
+# the model uses only part of the package's constants
+flags="--binary --timing -Wall -Wno-UNUSEDPARAM +incdir+rtl +incdir+dv/model"
 
 verilator $flags $sources dv/model/ct_model_selftest.sv --top-module ct_model_selftest \
   -Mdir "$build/selftest" -o selftest > "$build/selftest_build.log"
