@@ -83,18 +83,6 @@ class ct_gate_list;
     end
     return r;
   endfunction
-
-  // offsets into the cycle where the state may change
-  function void edges(ref longint offsets[$]);
-    longint start;
-    offsets.delete();
-    start = 0;
-    foreach (entries[i]) begin
-      offsets.push_back(start);
-      start += entries[i].interval_ns;
-      if (start >= cycle_ns) break;
-    end
-  endfunction
 endclass
 
 // one stretch of the time line: a list run from its anchor, or a fixed state
@@ -128,30 +116,27 @@ class ct_gate_timeline;
     return lists[piece.list_index].at_offset((t - piece.anchor_ns) % cycle);
   endfunction
 
-  // start of the cycle of the current list that holds t
-  function longint cycle_start(longint t);
-    gate_piece_t piece;
-    longint cycle;
-    piece = pieces[pieces.size()-1];
-    cycle = lists[piece.list_index].cycle_ns;
-    return piece.anchor_ns + ((t - piece.anchor_ns) / cycle) * cycle;
-  endfunction
-
-  // A new list starts its first cycle at the effective time. The old cycle before the one that
-  // holds the effective time is stretched to it when that takes at most one extension, and the
-  // effective time was known at that cycle's start. Otherwise the old cycle is cut.
+  // A new list starts its first cycle at the effective time. The first old cycle that starts
+  // with the effective time known and within its cycle time plus extension ends there, so
+  // when it would have ended earlier its last state holds until the effective time. Any
+  // later cycle is cut at the effective time.
   function void commit(ct_gate_list list, longint effective_ns, longint known_ns);
     gate_piece_t piece;
-    longint start;
+    gate_piece_t current;
     longint cycle;
+    longint earliest;
+    longint start;
     ct_gate_list old;
     if (pieces.size() != 0 && !pieces[pieces.size()-1].fixed) begin
-      old   = lists[pieces[pieces.size()-1].list_index];
-      cycle = old.cycle_ns;
-      start = (cycle > 0) ? cycle_start(effective_ns) : effective_ns;
-      if (start != effective_ns && effective_ns - start <= old.extension_ns &&
-          known_ns <= start - cycle && start - cycle >= pieces[pieces.size()-1].from_ns) begin
-        piece = '{from_ns: start, anchor_ns: 0, list_index: -1, fixed: 1,
+      current  = pieces[pieces.size()-1];
+      old      = lists[current.list_index];
+      cycle    = old.cycle_ns;
+      earliest = effective_ns - cycle - old.extension_ns;
+      if (known_ns > earliest) earliest = known_ns;
+      if (current.from_ns > earliest) earliest = current.from_ns;
+      start = current.anchor_ns + ((earliest - current.anchor_ns + cycle - 1) / cycle) * cycle;
+      if (start + cycle < effective_ns) begin
+        piece = '{from_ns: start + cycle, anchor_ns: 0, list_index: -1, fixed: 1,
                   state: old.at_offset(cycle - 1)};
         pieces.push_back(piece);
       end
@@ -160,34 +145,5 @@ class ct_gate_timeline;
     piece = '{from_ns: effective_ns, anchor_ns: effective_ns, list_index: lists.size() - 1,
               fixed: !list.running(), state: list.fixed};
     pieces.push_back(piece);
-  endfunction
-
-  // distance from t to the nearest time the state may change, for placing frames
-  function longint edge_distance(longint t);
-    longint best;
-    longint offsets[$];
-    gate_piece_t piece;
-    longint cycle;
-    longint base;
-    best = 64'h7fff_ffff_ffff_ffff;
-    foreach (pieces[i]) begin
-      longint d;
-      d = (t > pieces[i].from_ns) ? t - pieces[i].from_ns : pieces[i].from_ns - t;
-      if (d < best) best = d;
-    end
-    if (pieces.size() == 0) return best;
-    foreach (pieces[i]) if (pieces[i].from_ns <= t) piece = pieces[i];
-    if (piece.fixed || piece.list_index < 0) return best;
-    cycle = lists[piece.list_index].cycle_ns;
-    lists[piece.list_index].edges(offsets);
-    base = piece.anchor_ns + ((t - piece.anchor_ns) / cycle) * cycle;
-    for (longint b = base - cycle; b <= base + cycle; b += cycle) begin
-      foreach (offsets[i]) begin
-        longint d;
-        d = (t > b + offsets[i]) ? t - (b + offsets[i]) : b + offsets[i] - t;
-        if (d < best) best = d;
-      end
-    end
-    return best;
   endfunction
 endclass

@@ -345,7 +345,6 @@ module ct_model_tsn_selftest;
     timeline.commit(second, 4300, 0);
     check(!timeline.state_at(4100).open, "stretched cycle holds its last state");
     check(!timeline.state_at(4300).open && timeline.state_at(4600).open, "new list from 4300");
-    check(timeline.edge_distance(4290) == 10, "edge distance");
 
     // armed after the decision point: the old cycle is cut instead
     timeline = new();

@@ -208,8 +208,13 @@ task automatic random_commit(ref int unsigned changes[string]);
   longint now;
   u_apb.read_ok(REG_COMMIT_COUNT, count_before);
   now = longint'(ptp_now);
+  // A past base time is placed so that the boundary it rolls to is at least a quarter cycle
+  // clear of now plus the lead, because the design takes now a few cycles before the bench.
   if ($urandom_range(3) == 0) begin
-    commit_arm(now - longint'($urandom_range(50_000)), longint'($urandom_range(20_000, 3_000)));
+    longint cycle_ns;
+    cycle_ns = longint'($urandom_range(20_000, 3_000));
+    commit_arm(now + COMMIT_LEAD_NS - longint'($urandom_range(3, 2)) * cycle_ns -
+               longint'($urandom_range(3 * cycle_ns / 4, cycle_ns / 4)), cycle_ns);
     changes["commits at a past base time"]++;
   end else begin
     commit_arm(now + COMMIT_LEAD_NS + 500 + longint'($urandom_range(20_000)));
