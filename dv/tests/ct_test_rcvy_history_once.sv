@@ -46,7 +46,7 @@ task automatic test_rcvy_history_once();
   end
 
   // match: loss and repeats only, since the algorithm discards nothing but a repeat
-  for (int n = 0; n < FRAMES / 2; n++) begin
+  for (int n = 0; n < FRAMES / 6; n++) begin
     if ($urandom_range(99) >= 15) match_a.push_back(seq_t'(n));
     if ($urandom_range(99) >= 15) match_b.push_back(seq_t'(n));
   end

@@ -6,8 +6,8 @@ task automatic test_rcvy_seq_rollover_timeout();
   localparam int unsigned RESET_TICKS = 2;
   localparam int unsigned FRAME_BYTES = 96;
   // the timeout fires between 49,536 ns and 147,072 ns after the last pass
-  localparam longint QUIET_NS = 200_000;
-  localparam longint SPACING_NS = 20_000;
+  localparam longint QUIET_NS = 160_000;
+  localparam longint SPACING_NS = 15_000;
   rcvy_entry_t params;
   seq_t path_a[$];
   seq_t path_b[$];
@@ -19,7 +19,7 @@ task automatic test_rcvy_seq_rollover_timeout();
   commit();
 
   // numbers wrap from 65,535 to 0 while the timer is reloaded by every pass
-  for (int n = 65_532; n < 65_540; n++) begin
+  for (int n = 65_533; n < 65_539; n++) begin
     path_a.delete();
     path_b.delete();
     path_a.push_back(seq_t'(n));

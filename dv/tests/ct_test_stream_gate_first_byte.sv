@@ -9,7 +9,7 @@ task automatic test_stream_gate_first_byte();
   localparam int unsigned CYCLES = 8;
   localparam int unsigned BURST = 8;
   localparam int unsigned FRAME_BYTES = 64;
-  localparam longint INTERVAL_NS = 20_000;
+  localparam longint INTERVAL_NS = 10_000;
   localparam longint CYCLE_NS = 3 * INTERVAL_NS;
   stream_cfg_t config_entry;
   logic [31:0] words[6];
@@ -29,7 +29,8 @@ task automatic test_stream_gate_first_byte();
   tsn_stream(FIXED, FIXED_DA, 1, port_mask_t'(1 << OUT_PORT), config_entry);
   commit();
 
-  // a burst of back-to-back frames 100 ns ahead of every transition, one cycle later each time
+  // a burst of frames eight cycles apart from 100 ns ahead of every transition, one cycle later
+  // in each round, so every offset near a transition is met
   rx_full_rate[0] = 1'b1;
   start_ns = longint'(model.effective);
   while (start_ns < longint'(ptp_now) + 2 * INTERVAL_NS) start_ns += CYCLE_NS;

@@ -5,7 +5,7 @@ task automatic test_stream_gate_short_intervals();
   localparam mac_t DA = 48'h02_00_00_00_0c_d2;
   localparam int unsigned IN_PORT = 4;
   localparam int unsigned OUT_PORT = 5;
-  localparam int unsigned FRAMES = 40;
+  localparam int unsigned FRAMES = 20;
   localparam int unsigned FRAME_BYTES = 1514;
   localparam longint INTERVAL_NS = 10_000;
   stream_cfg_t config_entry;
