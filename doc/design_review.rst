@@ -115,14 +115,14 @@ DR-19 concern schedules and recovery state across a commit.
        coupled bucket update is five or six dependent 32-bit steps, about 6 ns.
      - The update is pipelined over two or three cycles and a frame waits while its meter
        is in flight. The wait is in the latency budget.
-     - meter_back_to_back
+     - meter_back_to_back (a known failure until the meters are built)
    * - DR-13
      - medium
      - A stream gate read at frame end misses the state at the first byte when three
        transitions of 4 us pass during a 1,518-byte frame on a 1G port.
      - The gate is evaluated in the lookup stage at the first-byte time and its result is
        carried with the frame.
-     - stream_gate_short_intervals
+     - stream_gate_short_intervals (a known failure until the stream gates are built)
    * - DR-14
      - medium
      - The full-load target with 1,518-byte frames is about 79 million cycles, well past
@@ -146,7 +146,7 @@ DR-19 concern schedules and recovery state across a commit.
      - A changed stream keeps separate old and new recovery states until its old-version
        frames have drained. The frame's recorded version selects the state, and the new
        one starts from reset.
-     - rcvy_commit_in_flight
+     - rcvy_commit_in_flight (a known failure until sequence recovery is built)
    * - DR-17
      - medium
      - A commit that changes only one port's list restarts the unchanged schedules of
