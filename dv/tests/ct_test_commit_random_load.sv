@@ -70,6 +70,7 @@ task automatic test_commit_random_load();
       for (int c = 0; c < commits; c++) begin
         random_change_set(built, changes);
         random_commit(changes);
+        if (c % 20 == 19) $display("commit target: %0d commits at cycle %0d", c + 1, cycle);
       end
       stop = 1'b1;
     end
