@@ -167,6 +167,7 @@ class ct_model;
   bit                  last_arm_error;
   int unsigned         commit_count;
   longint              arm_ns;
+  longint              flip_ns;
   bit                  arm_failed;
   longint              arm_settle_ns;
   longint              now_ns;
@@ -239,6 +240,7 @@ class ct_model;
     last_arm_error = 0;
     commit_count   = 0;
     arm_ns         = -1_000_000;
+    flip_ns        = -1_000_000;
     arm_failed     = 0;
     now_ns         = 0;
     tbl_cmd_reg    = '0;
@@ -318,6 +320,7 @@ class ct_model;
     last_done    = EXP_ANY;
     irq_done_exp = EXP_ANY;
     commit_count++;
+    flip_ns = now_ns;
     // a past commit time takes 67 cycles to resolve before the gate engine knows it
     tsn.flip(now_ns + 1, longint'(effective), arm_ns + (effective == commit_time ? 0 : 210),
              admin.stream);
@@ -552,7 +555,10 @@ class ct_model;
     ct_model_cfg view;
     advance_time(now);
     kind      = reg_kind(addr, banked);
-    near_flip = armed && longint'(effective) - now < lookup_window_ns;
+    // the bench time runs three cycles ahead of the block time, so the design flips a little
+    // after the model
+    near_flip = (armed && longint'(effective) - now < lookup_window_ns) ||
+        now - flip_ns < lookup_window_ns;
     if (kind == 0 || addr[1:0] != 2'b00) begin
       if (!observed_error) begin
         fail($sformatf("read 0x%04x: no pslverr on an unmapped address", addr));
