@@ -76,8 +76,8 @@ class ct_copy;
 
   function string describe();
     string s;
-    s = $sformatf("frame %0d port %0d->%0d tc %0d len %0d", frame_id, in_port, out_port, tc,
-                  bytes.size());
+    s = $sformatf("frame %0d port %0d->%0d tc %0d len %0d first byte %0d ns", frame_id, in_port,
+                  out_port, tc, bytes.size(), first_ns);
     s = {s, preempt ? string'(" preemptable") : string'(" express")};
     if (may_drop) s = {s, " may-drop"};
     if (optional) s = {s, " optional"};

@@ -135,7 +135,7 @@ class ct_scoreboard;
       unexpected++;
       ok = 0;
       fail($sformatf(
-           "port %0d %s: unexpected frame len %0d %s%s",
+           "port %0d %s: unexpected frame len %0d %s%s; last flip at %0d ns",
            port,
            preempt ? string'("preemptable") : string'("express"),
            f.size(),
@@ -144,7 +144,8 @@ class ct_scoreboard;
            ),
            closest(
                port, f
-           )
+           ),
+           model.oper_from_ns[model.oper_from_ns.size()-1] - 1
            ));
 
       // a frame predicted behind copies that did not come resynchronizes its flow, so one
