@@ -15,7 +15,7 @@ MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
 MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer
 
-.PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load target-gate clean
+.PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load target-gate target-commit clean
 
 all: lint elab test
 
@@ -63,6 +63,12 @@ target-gate:
 	mkdir -p $(BUILD)
 	grep '^gcl_gate_open_start' dv/tests/targets.list > $(BUILD)/target_gate.list
 	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_gate.list
+
+# 200 random commits under full load, outside per-landing CI
+target-commit:
+	mkdir -p $(BUILD)
+	grep '^commit_random_load ' dv/tests/targets.list > $(BUILD)/target_commit.list
+	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_commit.list
 
 # planted faults, each on a copy of the tree against its catching test
 mutants:

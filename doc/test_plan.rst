@@ -148,6 +148,46 @@ with the block times of two and three cycles before it. Near an arm the rule pas
 either the old or the new timeline allows the start. Where a test knows that a frame was
 queued before its gate opened, it also checks that the frame starts within 2 cycles of the
 opening. ``hold_o`` is compared with the model in every cycle of a range.
+   * - rcvy_two_paths_line_rate
+     - two member streams on the 10G ports at line rate with loss, duplication, swapped
+       neighbours and rogue copies; every number leaves once and the recovery counters
+       match
+   * - rcvy_history_once
+     - random loss, repeats and late copies on two member streams, vector and match
+       algorithms, against the at-most-once rule (two seeds)
+   * - rcvy_seq_rollover_timeout
+     - numbers wrap from 65,535 to 0 while the reset timer runs, and across a reset
+       timeout, with a late copy from before the wrap
+   * - rcvy_latent_error
+     - no latent error while both paths deliver, IRQ_STATUS bit 2 and ``irq_o`` once one
+       path is silent, and quiet again after the next latent error reset
+   * - rcvy_commit_changed
+     - across one commit a changed stream restarts from TakeAny and an unchanged stream
+       loses and doubles nothing
+   * - rcvy_commit_in_flight
+     - a copy whose first byte precedes the flip is discarded under the old state, and the
+       first new-version frame is taken by the new state (DR-16)
+   * - frer_rtag_tshark
+     - sequence generation, splitting, inserted, kept and removed R-TAGs, decoded by
+       tshark from the output pcaps
+   * - meter_conformance
+     - green, yellow and red boundaries, color-blind and color-aware, coupling, drop on
+       yellow, mark all red, and the reset of a written meter at a commit
+   * - meter_back_to_back
+     - two frames of one stream from two ports reach one meter in consecutive cycles
+       (DR-12)
+   * - stream_gate_first_byte
+     - gate states and internal priority values at first-byte times a few cycles around
+       every transition, and a gate without a list
+   * - stream_gate_short_intervals
+     - 1,514-byte frames on a 1G port against 10 us gate intervals (DR-13)
+   * - stream_gate_move_commit
+     - a stream moved to another gate in the same commit as that gate's new schedule, with
+       first bytes on both sides of the flip
+   * - drop_reasons_balance
+     - every drop reason in one run, with the per-port and per-stream counter balances
+   * - commit_random_load
+     - random commits under full load on all eight ports (target 4, four commits here)
 
 Every traffic test ends with the same checks: every frame predicted by the model has left
 on the right port and stream in flow order and nothing else has, all 160 counters equal
@@ -239,7 +279,8 @@ Invariants
        RX_PASSED plus drops, TX_ENQUEUED against TX_EXPRESS plus TX_PREEMPT, and every
        counter against the model)
    * - recovery passes each sequence number at most once within its history
-     - planned with sequence recovery (rcvy_history_once)
+     - a check of every output frame of a recovering stream in every test that has one,
+       and rcvy_history_once
 
 Targets
 -------
@@ -261,8 +302,8 @@ Targets
      - gcl_gate_open_start, 60 list cycles (``dv/tests/targets.list``)
      - ``make target-gate`` (outside per-landing CI)
    * - 4, 200 random commits under full load
-     - commit_random_load (planned)
-     - not built yet
+     - commit_random_load (``dv/tests/targets.list``)
+     - ``make target-commit`` (outside per-landing CI)
 
 Planned tests
 -------------
@@ -289,6 +330,27 @@ specification already gives for them.
    * - rcvy_commit_in_flight
      - a frame of a changed stream in flight across the commit uses the old recovery
        state, and new-version frames start from reset (DR-16)
+   * - commit_edit_binding
+     - a queued frame keeps the tagging of its first-byte version when a commit changes
+       its port's untagged set (DR-7)
+   * - gcl_gate_open_start
+     - a scheduled frame starts within 2 cycles of its gate opening, and none runs past
+       its gate's close (target 3)
+   * - gcl_guard_band_long_open
+     - a class open across many short entries sends a frame longer than any one entry
+       (DR-1)
+   * - gcl_commit_guard_band
+     - a frame that would run into a new list's closed window is held back (DR-2)
+   * - gcl_past_commit_extension
+     - a commit whose base time is past, with cycle-time extension, including a decision
+       point that has already passed (DR-8)
+   * - gcl_commit_hold_release
+     - ``hold_o`` takes the new list's first-entry value at the effective time (DR-9)
+   * - gcl_hold_express_open
+     - hold asserted mid-frame as an express gate opens
+   * - gcl_commit_long_head
+     - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
+       instead of blocking its class under the new, shorter window (DR-15)
    * - rcvy_back_to_back_ports
      - two copies of one sequence number from two ports start in consecutive cycles, and
        only one passes (recovery pipeline forwarding)
@@ -311,6 +373,15 @@ specification already gives for them.
      - 16-bit sequence rollover during a reset timeout
    * - rcvy_history_once
      - recovery passes each sequence number at most once within its history
+   * - gcl_commit_unchanged_list
+     - a list not written in a commit keeps its entry, cycle start and remaining time
+       across the flip (DR-17)
+   * - gcl_late_start
+     - a prefetched frame whose start is delayed by a busy line or hold is checked again
+       and cancelled if it no longer fits (DR-18)
+   * - gcl_time_step_forward
+     - a forward jump of more than 16 ns and less than one second restarts every schedule
+       (DR-19)
 
 Sequence recovery is model-checked before its RTL is written. The two Murphi models (the
 protocol, and the recovery pipeline cycle by cycle) are in ``model`` and run with

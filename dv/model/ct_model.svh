@@ -77,8 +77,8 @@ class ct_copy;
 
   function string describe();
     string s;
-    s = $sformatf("frame %0d port %0d->%0d tc %0d len %0d", frame_id, in_port, out_port, tc,
-                  bytes.size());
+    s = $sformatf("frame %0d port %0d->%0d tc %0d len %0d first byte %0d ns", frame_id, in_port,
+                  out_port, tc, bytes.size(), first_ns);
     s = {s, preempt ? string'(" preemptable") : string'(" express")};
     if (may_drop) s = {s, " may-drop"};
     if (optional) s = {s, " optional"};
@@ -168,6 +168,7 @@ class ct_model;
   bit                  last_arm_error;
   int unsigned         commit_count;
   longint              arm_ns;
+  longint              flip_ns;
   bit                  arm_failed;
   longint              arm_settle_ns;
   longint              now_ns;
@@ -202,6 +203,7 @@ class ct_model;
   longint              cnt_hi            [NUM_PORTS] [NUM_PORT_CNT];
 
   string               errors            [        $];
+  ct_model_tsn         tsn;
 
   function new();
     lookup_window_ns  = 400;
@@ -214,6 +216,7 @@ class ct_model;
     learn_burst_ns    = 100;
     gcl_built         = 0;
     admin             = new();
+    tsn               = new();
     reset();
   endfunction
 
@@ -241,6 +244,7 @@ class ct_model;
     last_arm_error = 0;
     commit_count   = 0;
     arm_ns         = -1_000_000;
+    flip_ns        = -1_000_000;
     arm_failed     = 0;
     now_ns         = 0;
     tbl_cmd_reg    = '0;
@@ -262,6 +266,7 @@ class ct_model;
     may_lack_buffer = 0;
     gcl_written    = '0;
     frame_count    = 0;
+    tsn.reset(now_ns);
     foreach (cnt_lo[p, i]) begin
       cnt_lo[p][i] = 0;
       cnt_hi[p][i] = 0;
@@ -303,6 +308,7 @@ class ct_model;
   function void advance_time(longint now);
     if (now > now_ns) now_ns = now;
     if (armed && now_ns >= longint'(effective)) flip();
+    tsn.advance(now_ns);
   endfunction
 
   // the flip takes effect at the end of the first cycle whose block time reaches the effective
@@ -319,6 +325,10 @@ class ct_model;
     last_done    = EXP_ANY;
     irq_done_exp = EXP_ANY;
     commit_count++;
+    flip_ns = now_ns;
+    // a past commit time takes 67 cycles to resolve before the gate engine knows it
+    tsn.flip(now_ns + 1, longint'(effective), arm_ns + (effective == commit_time ? 0 : 210),
+             admin.stream);
   endfunction
 
   // the commit completed, as seen through a status read
@@ -512,6 +522,7 @@ class ct_model;
         irq_status &= ~data;
         if (data[IRQ_COMMIT_DONE] && irq_done_exp == EXP_YES) irq_done_exp = EXP_NO;
         if (data[IRQ_TABLE_DONE] && irq_table_exp == EXP_YES) irq_table_exp = EXP_NO;
+        if (data[IRQ_LATENT_ERROR]) tsn.latent_irq = ALARM_NO;
       end
       REG_IRQ_ENABLE: irq_enable = data & IRQ_MASK;
       REG_AGE_CTRL: age_en = data[0];
@@ -552,7 +563,10 @@ class ct_model;
     ct_model_cfg view;
     advance_time(now);
     kind      = reg_kind(addr, banked);
-    near_flip = armed && longint'(effective) - now < lookup_window_ns;
+    // the bench time runs three cycles ahead of the block time, so the design flips a little
+    // after the model
+    near_flip = (armed && longint'(effective) - now < lookup_window_ns) ||
+        now - flip_ns < lookup_window_ns;
     if (kind == 0 || addr[1:0] != 2'b00) begin
       if (!observed_error) begin
         fail($sformatf("read 0x%04x: no pslverr on an unmapped address", addr));
@@ -599,7 +613,10 @@ class ct_model;
           exp[IRQ_TABLE_DONE] = irq_table_exp == EXP_YES;
           mask[IRQ_COMMIT_DONE] = irq_done_exp != EXP_ANY;
           mask[IRQ_TABLE_DONE] = irq_table_exp != EXP_ANY;
-          exp[IRQ_LATENT_ERROR] = 1'b0;
+          exp[IRQ_LATENT_ERROR] = tsn.latent_irq == ALARM_YES;
+          mask[IRQ_LATENT_ERROR] = tsn.latent_irq == ALARM_YES ||
+              (tsn.latent_irq == ALARM_NO && !tsn.latent_test_open());
+          if (observed[IRQ_LATENT_ERROR] && tsn.latent_irq == ALARM_MAYBE) tsn.latent_irq = ALARM_YES;
           if (arm_settling()) mask[IRQ_COMMIT_ERROR] = 1'b0;
           mask[31:4] = '0;
           if (observed[IRQ_COMMIT_DONE] && irq_done_exp == EXP_ANY) sync_seen_done();
@@ -757,7 +774,8 @@ class ct_model;
     full_allowed               = 0;
 
     if (pending.op inside {TOP_WRITE, TOP_INSERT, TOP_DELETE, TOP_FLUSH} &&
-        (pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM} ||
+        (pending.tbl inside {TBL_SID, TBL_FDB, TBL_VLAN, TBL_STREAM, TBL_GATE, TBL_GATE_LIST,
+                             TBL_METER, TBL_RCVY} ||
          (pending.tbl == TBL_GCL && gcl_built)) &&
         pending.locked != EXP_NO) begin
       if (pending.locked == EXP_YES || (known && obs_status == TST_LOCKED)) begin
@@ -883,10 +901,21 @@ class ct_model;
         if (pending.index >= NUM_STREAMS) st = TST_BAD_INDEX;
         else if (pending.op == TOP_WRITE) begin
           admin.stream[pending.index] = pending.data[$bits(stream_cfg_t)-1:0];
+          tsn.stream_changed[int'(pending.index)] = 1;
         end else if (pending.op == TOP_READ) begin
           data[$bits(stream_cfg_t)-1:0] = view_cfg.stream[pending.index];
           mask[$bits(stream_cfg_t)-1:0] = '1;
         end else st = TST_BAD_OP;
+        if (st == TST_OK) rsp_index = int'(pending.index);
+      end
+
+      TBL_GATE, TBL_GATE_LIST, TBL_METER, TBL_RCVY, TBL_STREAM_CNT, TBL_RCVY_CNT: begin
+        st = tsn.table_command(pending.tbl, pending.op, pending.view, pending.index, pending.data,
+                               data, mask);
+        if (known && obs_status == TST_BAD_OP && tsn.probing) begin
+          st   = TST_BAD_OP;
+          mask = '0;
+        end
         if (st == TST_OK) rsp_index = int'(pending.index);
       end
 
@@ -1130,6 +1159,8 @@ class ct_model;
     port_mask_t dest_early;
     port_mask_t dest_late;
     seq_t seq;
+    tsn_result_t tsn_result;
+    pcp_t class_pcp;
     advance_time(first_ns);
     cfg         = cfg_at(first_ns);
     p           = new();
@@ -1159,7 +1190,6 @@ class ct_model;
     scfg           = p.stream_valid ? cfg.stream[p.stream] : '0;
     ventry         = cfg.vlan[vid];
 
-    // sequence generation is not built, so a copy carries the received number
     seq            = h.rtag ? h.rtag_seq : '0;
 
     // ingress filter, stream filter, destination set
@@ -1167,11 +1197,26 @@ class ct_model;
       p.reason = DROP_VLAN_FILTER;
       return drop(p);
     end
-    if (p.stream_valid && scfg.max_sdu != 0 && f.size() > int'(scfg.max_sdu)) begin
+    if (p.stream_valid && tsn.sdu_drop(int'(p.stream), scfg, first_ns, f.size())) begin
       p.reason = DROP_SDU;
       return drop(p);
     end
+    tsn_result = '{reason: DROP_NONE, ipv_valid: 0, ipv: '0, yellow: 0, seq_valid: h.rtag,
+                   seq: seq, split: '0};
+    if (p.stream_valid) begin
+      tsn_result = tsn.decide(int'(p.stream), scfg, first_ns, last_ns, f.size(), dei, h.rtag,
+                              h.rtag_seq);
+      while (tsn.warnings.size() != 0) fail(tsn.warnings.pop_front());
+      seq = tsn_result.seq_valid ? tsn_result.seq : '0;
+      if (tsn_result.reason != DROP_NONE) begin
+        p.reason = tsn_result.reason;
+        return drop(p);
+      end
+    end
+    class_pcp = tsn_result.ipv_valid ? tsn_result.ipv : pcp;
     fdb_dest(cfg, h.da, vid, first_ns, early, late);
+    early |= tsn_result.split;
+    late |= tsn_result.split;
     dest_early = early & ventry.member & ~(port_mask_t'(1) << port);
     dest_late  = late & ventry.member & ~(port_mask_t'(1) << port);
     p.dest     = dest_early | dest_late;
@@ -1206,7 +1251,7 @@ class ct_model;
       c.in_port = port;
       c.out_port = q;
       c.first_ns = first_ns;
-      c.tc = cfg.port[q].prio_map[pcp];
+      c.tc = cfg.port[q].prio_map[class_pcp];
       c.preempt = cfg.port[q].tc_preempt[c.tc];
       c.optional = !(dest_early[q] && dest_late[q]) || p.no_buffer;
       c.may_drop = may_drop_ports[q];
@@ -1215,10 +1260,11 @@ class ct_model;
       c.tags = ventry.untagged[q] ? (h.tags > 0 ? h.tags - 1 : 0) : (h.tags > 0 ? h.tags : 1);
       c.vid = ventry.untagged[q] ? h.vid[1] : (rewrite ? scfg.rw_vid : vid);
       c.pcp = ventry.untagged[q] ? h.pcp[1] : (rewrite ? scfg.rw_pcp : pcp);
-      c.dei = ventry.untagged[q] ? h.dei[1] : dei;
+      c.dei = ventry.untagged[q] ? h.dei[1] : (dei | tsn_result.yellow);
       c.rtag = p.stream_valid ? scfg.rtag_ports[q] : h.rtag;
       c.seq = seq;
-      c.bytes = edit(f, h, ventry.untagged[q], rewrite, scfg.rw_da, c.pcp, dei, c.vid, c.rtag, seq);
+      c.bytes = edit(f, h, ventry.untagged[q], rewrite, scfg.rw_da, c.pcp, dei | tsn_result.yellow,
+                     c.vid, c.rtag, seq);
       p.copies.push_back(c);
     end
     return p;
@@ -1235,6 +1281,9 @@ class ct_model;
       DROP_VLAN_FILTER: count(p.in_port, CNT_DROP_VLAN_FILTER, lo, 1);
       DROP_NO_DEST: count(p.in_port, CNT_DROP_NO_DEST, lo, 1);
       DROP_SDU: count(p.in_port, CNT_DROP_SDU, lo, 1);
+      DROP_GATE_CLOSED: count(p.in_port, CNT_DROP_GATE_CLOSED, lo, 1);
+      DROP_METER_RED: count(p.in_port, CNT_DROP_METER_RED, lo, 1);
+      DROP_SEQ_DISCARD: count(p.in_port, CNT_DROP_SEQ_DISCARD, lo, 1);
       default:
       fail($sformatf("frame %0d: drop reason %s not modelled", p.frame_id, p.reason.name()));
     endcase

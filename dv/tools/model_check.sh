@@ -11,7 +11,8 @@ mkdir -p "$build"
 cd "$root"
 
 sources="rtl/ct_pkg.sv dv/model/ct_model_pkg.sv"
-flags="--binary --timing -Wall +incdir+rtl +incdir+dv/model"
+# the model uses only part of the package's constants
+flags="--binary --timing -Wall -Wno-UNUSEDPARAM +incdir+rtl +incdir+dv/model"
 
 verilator $flags $sources dv/model/ct_model_selftest.sv --top-module ct_model_selftest \
   -Mdir "$build/selftest" -o selftest > "$build/selftest_build.log"
@@ -24,6 +25,12 @@ verilator $flags $sources dv/model/ct_model_sched_selftest.sv --top-module ct_mo
 (cd "$build" && ./sched_selftest/selftest > sched_selftest.log)
 grep -q "^PASS" "$build/sched_selftest.log" || { tail -20 "$build/sched_selftest.log"; exit 1; }
 echo "scheduling model selftest: PASS"
+
+verilator $flags $sources dv/model/ct_model_tsn_selftest.sv --top-module ct_model_tsn_selftest \
+  -Mdir "$build/tsn_selftest" -o selftest > "$build/tsn_selftest_build.log"
+(cd "$build" && ./tsn_selftest/selftest > tsn_selftest.log)
+grep -q "^PASS" "$build/tsn_selftest.log" || { tail -20 "$build/tsn_selftest.log"; exit 1; }
+echo "model selftest of gates, meters and recovery: PASS"
 
 verilator $flags $sources dv/model/ct_model_pcap_loop.sv --top-module ct_model_pcap_loop \
   -Mdir "$build/loop" -o loop > "$build/loop_build.log"
