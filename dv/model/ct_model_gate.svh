@@ -94,7 +94,7 @@ typedef struct {
   gate_result_t state;
 } gate_piece_t;
 
-class ct_gate_timeline;
+class ct_stream_gate_timeline;
   ct_gate_list lists[$];
   gate_piece_t pieces[$];
   gate_result_t idle_state;

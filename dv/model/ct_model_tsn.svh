@@ -53,7 +53,7 @@ class ct_model_tsn;
   ct_tsn_cfg       admin;
   ct_tsn_cfg       versions[$];
   longint          from_ns[$];
-  ct_gate_timeline gates[NUM_GATES];
+  ct_stream_gate_timeline gates[NUM_GATES];
   ct_meter_state   meters[NUM_METERS];
   // a written meter starts from full buckets with the first frame metered after this time
   longint          meter_fresh_ns[int];

@@ -320,7 +320,7 @@ module ct_model_tsn_selftest;
   endtask
 
   task automatic gate();
-    ct_gate_timeline timeline;
+    ct_stream_gate_timeline timeline;
     ct_gate_list first;
     ct_gate_list second;
     first = new();

@@ -198,6 +198,7 @@ module ct_tb_top;
       .q_free_ready_i (u_dut.q_free_ready)
   );
 
+  `include "ct_tb_tsn_check.svh"
   `include "ct_tb_model_hooks.svh"
   `include "ct_tb_env.svh"
 

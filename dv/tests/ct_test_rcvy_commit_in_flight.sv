@@ -36,15 +36,15 @@ task automatic test_rcvy_commit_in_flight();
   commit_arm(flip_ns);
 
   // copy A passes before the flip; copy B spans it and must find the old state
-  wait_until_ns(flip_ns - 9_000);
+  wait_until_ptp_ns(flip_ns - 9_000);
   void'(send_member(FAST_PORT, STREAM, seq_t'(IN_FLIGHT), rtag_frame(
                     TSN_LISTENER, 1'b0, '0, '0, seq_t'(IN_FLIGHT), SHORT_BYTES,
                     talker_frame_id(STREAM, seq_t'(IN_FLIGHT)))));
-  wait_until_ns(flip_ns - 6_000);
+  wait_until_ptp_ns(flip_ns - 6_000);
   slow_copy = send_member(SLOW_PORT, STREAM, seq_t'(IN_FLIGHT), rtag_frame(
                           TSN_LISTENER, 1'b0, '0, '0, seq_t'(IN_FLIGHT), LONG_BYTES,
                           talker_frame_id(STREAM, seq_t'(IN_FLIGHT))));
-  wait_until_ns(flip_ns + 10_000);
+  wait_until_ptp_ns(flip_ns + 10_000);
   rcvy_in_order(STREAM, TSN_LISTENER, '{FAST_PORT, SLOW_PORT}, '{seq_t'(RESTART), seq_t'(RESTART)},
                 SHORT_BYTES);
   commit_wait(count_before);

@@ -36,7 +36,7 @@ task automatic test_stream_gate_first_byte();
   while (start_ns < longint'(ptp_now) + 2 * INTERVAL_NS) start_ns += CYCLE_NS;
   for (int round = 0; round < CYCLES; round++) begin
     for (int transition = 0; transition < 3; transition++) begin
-      wait_until_ns(start_ns + transition * INTERVAL_NS - 100 + round * 3);
+      wait_until_ptp_ns(start_ns + transition * INTERVAL_NS - 100 + round * 3);
       for (int i = 0; i < BURST; i++) begin
         void'(send(0, l2_frame(LISTED_DA, TSN_TALKER, 1'b0, '0, '0, FRAME_BYTES, new_id())));
       end

@@ -37,7 +37,7 @@ task automatic test_stream_gate_move_commit();
     void'(send(0, l2_frame(MOVED_DA, TSN_TALKER, 1'b0, '0, '0, 64, new_id())));
     void'(send(1, l2_frame(STAYING_DA, TSN_TALKER, 1'b0, '0, '0, 64, new_id())));
     if (longint'(ptp_now) < flip_ns - 60 && longint'(ptp_now) + STEP_NS >= flip_ns - 60) begin
-      wait_until_ns(flip_ns - 60);
+      wait_until_ptp_ns(flip_ns - 60);
       for (int j = 0; j < 6; j++) begin
         void'(send(3, l2_frame(MOVED_DA, TSN_TALKER, 1'b0, '0, '0, 64, new_id())));
       end
