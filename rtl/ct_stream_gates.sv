@@ -695,4 +695,19 @@ module ct_stream_gates
   `CT_ASSERT(a_one_rsp, !(gate_rsp_valid && list_rsp_valid))
   `CT_ASSERT_KNOWN(a_ctrl_known, {query_valid_i, gate_cmd_valid_i, list_cmd_valid_i, time_step_i})
 
+  // the new lists go live only at a flip
+`ifndef SYNTHESIS
+  logic flip_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_seen_q <= 1'b0;
+    end else if (flip_i) begin
+      flip_seen_q <= 1'b1;
+    end
+  end
+
+  `CT_ASSERT(a_live_after_flip, live_q |-> flip_seen_q)
+`endif
+
 endmodule
