@@ -13,7 +13,7 @@ ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.
 
 MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
-MUTANT_UNITS ?= rx buf lkp tx cfg
+MUTANT_UNITS ?= rx buf lkp tx cfg psfp
 
 .PHONY: mutants model all lint lint-verilator lint-slang lint-format elab test test-unit test-top target-load clean
 

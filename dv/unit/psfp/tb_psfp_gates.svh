@@ -109,6 +109,7 @@
   gate_expect_t gate_pipe[2];
   bit gate_queries_on = 0;
   bit gate_manual = 0;
+  bit gate_last_used = 0;
   int unsigned gate_pick_max = 0;
 
   always @(posedge clk) begin
@@ -138,6 +139,7 @@
     if (!gate_manual) query_valid = 1'b0;
     if (!gate_manual && gate_queries_on && ($urandom_range(2) == 0)) begin
       gate = $urandom_range(gate_pick_max);
+      if (gate_last_used && ($urandom_range(3) == 0)) gate = NUM_GATES - 1;
       low = (now > LAG_NS) ? now - LAG_NS : 0;
       if (low < step_time) low = step_time;
       void'(model_gate(gate, now, since));
@@ -361,12 +363,16 @@
     repeat (4) @(negedge clk);
   endtask
 
-  // a time step holds every running list and restarts it on its own grid
+  // a time step holds every running list and restarts it on its own grid; the last gate runs
+  // a list too, so the restart has to finish on a gate it restarts
   task automatic test_gate_step();
     time_t since;
     gate_state_t held[NUM_GATES];
     time_t last_before;
     gate_pick_max = 8;
+    write_random_list(NUM_GATES - 1, 800, 3, 12000, 1);
+    gate_commit(pick_eff(now + 4100, 60000));
+    gate_last_used = 1;
     gate_queries_on = 1;
     run_for(50000);
     gate_queries_on = 0;
@@ -377,7 +383,8 @@
     now_step = 3;
     time_step = 1'b1;
     step_time = now;
-    for (int g = 0; g <= 8; g++) begin
+    for (int g = 0; g < NUM_GATES; g++) begin
+      if ((g > 8) && (g < NUM_GATES - 1)) continue;
       held[g] = model_gate(g, last_before, since);
       if (list_runs(segments[g][$].gate)) begin
         segment_t seg;
