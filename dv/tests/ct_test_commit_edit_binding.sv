@@ -6,7 +6,7 @@ task automatic test_commit_edit_binding();
   localparam int unsigned TARGET = 3;
   localparam stream_t REWRITE = 1;
   localparam stream_t RTAG = 2;
-  localparam int unsigned TRAIN_BYTES = 40;
+  localparam int unsigned TRAIN_BYTES = 60;
   localparam int unsigned REPEATS = 4;
   localparam int unsigned SLOW_PORT = 4;
   stream_cfg_t rewrite_config;
@@ -76,7 +76,8 @@ task automatic test_commit_edit_binding();
 
     // A frame from a 100 Mb/s MAC starts just before the flip and lasts longer than a sync, so
     // the commit must not complete before its last beat. The 1G ports start long frames a
-    // random time ahead, and the 10G ports send 40-byte frames back to back across the flip.
+    // random time ahead, and the 10G ports send short frames back to back at line rate across the
+    // flip.
     while (ptp_now + 3_000 < when) @(posedge clk);
     port_speed[SLOW_PORT] = SPEED_100M;
     slow = send(SLOW_PORT, commit_frame(SLOW_PORT, 1400));
@@ -86,18 +87,16 @@ task automatic test_commit_edit_binding();
       if (port != SLOW_PORT) void'(send(port, commit_frame(port, 1508)));
     end
     while (ptp_now + 600 < when) @(posedge clk);
-    for (int port = 0; port < 2; port++) rx_full_rate[port] = 1'b1;
     while (ptp_now < when + 600) begin
       for (int port = 0; port < 2; port++) begin
         if (rx_queue[port].size() < 2) begin
           void'(send(port, l2_frame(commit_host[port^1][$urandom_range(1)], commit_host[port][0],
-                                    1'b1, COMMIT_VID, pcp_t'($urandom_range(7)), TRAIN_BYTES,
-                                    new_id())));
+                                    1'b1, COMMIT_VID, pcp_t'($urandom_range(7)),
+                                    $urandom_range(TRAIN_BYTES + 12, TRAIN_BYTES), new_id())));
         end
       end
       @(posedge clk);
     end
-    for (int port = 0; port < 2; port++) rx_full_rate[port] = 1'b0;
 
     commit_wait_done(slow, count_before);
     port_speed[SLOW_PORT] = SPEED_1G;

@@ -69,7 +69,7 @@ task automatic test_reset_mid_traffic();
     $display("round %0d: egress frames cut by the reset: %0d", round, tx_cut_total() - cuts_before);
 
     // idle again: cells, outputs, counters and tables at their reset state
-    flush_ports();
+    reset_flush();
     wait_drain();
     model_check_outputs();
     check_counters();
@@ -118,6 +118,15 @@ task automatic reset_traffic(input mac_t hosts[NUM_PORTS]);
       end
     end
   end
+endtask
+
+// One more frame per port after ready_o rises. It is the aborted fragment on a port whose MAC
+// had nothing in flight, and a frame that floods everywhere else.
+task automatic reset_flush();
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    void'(send(port, l2_frame(unicast_mac(32'hff00 + port), '1, 1'b0, '0, '0, 60, new_id())));
+  end
+  wait_sent();
 endtask
 
 // hosts and the ghosts that are never heard again after the reset
