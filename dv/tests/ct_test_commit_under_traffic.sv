@@ -230,7 +230,7 @@ task automatic commit_slow_flip(input int unsigned port);
   logic [APB_DW-1:0] count_before;
   ct_tb_frame slow;
   u_apb.read_ok(REG_COMMIT_COUNT, count_before);
-  when = ptp_now + TIME_W'(COMMIT_LEAD_NS) + TIME_W'(20_000);
+  when = ptp_now + TIME_W'(COMMIT_LEAD_NS) + TIME_W'(40_000);
   u_apb.write_ok(REG_COMMIT_TIME_LO, when[31:0]);
   u_apb.write_ok(REG_COMMIT_TIME_HI, when[63:32]);
   u_apb.write_ok(REG_COMMIT_CYCLE, '0);
