@@ -2260,13 +2260,10 @@ Concurrent requests
 Features not built yet
 ----------------------
 
-Credit-based shapers, the per-class maximum SDU, stream gates, meters, per-stream counters,
-64-bit byte counters, sequence generation, sequence recovery, splitting and oversize
-blocking are specified above but not built in this release. Their table identifiers
-answer every operation with TST_BAD_OP, their registers are not in the register map (an
-access ends with ``pslverr_o``), their stream configuration bits have no effect, their
-counters (DROP_OVERRUN among them) stay at zero and IRQ_STATUS bit 2 is never set. Strict
-priority alone selects among the eligible classes of a stream.
+Credit-based shapers and the per-class maximum SDU are not built in this release. They have
+no registers, DROP_OVERRUN stays at zero, and strict priority alone selects among the
+eligible classes of a stream. A frame longer than every window of its class therefore
+stays at the head of its queue and blocks that queue.
 
 When the per-class maximum SDU is built, each queue head is checked against the limit in
 force when the frame becomes head and again after every flip. A frame that is too long is

@@ -214,7 +214,7 @@ class ct_model;
     refresh_may_drop  = 0;
     learn_queue_depth = 4;
     learn_burst_ns    = 100;
-    gcl_built         = 0;
+    gcl_built         = 1;
     admin             = new();
     tsn               = new();
     reset();
