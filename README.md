@@ -3,100 +3,113 @@
 Corrientes-TSN is an eight-port time-sensitive Ethernet switch core in SystemVerilog. Ports 0 and 1 run at
 10 Gb/s and ports 2 to 7 at 1 Gb/s, each with a 64-bit AXI4-Stream MAC client interface in the switch clock
 domain. Frames are stored once in a shared buffer of 4,096 cells of 64 bytes while a shared lookup stage and a
-decision pipeline classify them, and they leave through a per-port scheduler with separate express and
-preemptable streams. Every table and traffic register is staged in an admin view and switched to the
-operational view at one programmed PTP time. The target is 320 MHz on ASAP7.
+decision pipeline classify, filter, meter and recover them, and they leave through a per-port scheduler with a
+gate control list and separate express and preemptable streams. Every table and traffic register is staged in
+an admin view and switched to the operational view at one programmed PTP time. The target is 320 MHz on
+ASAP7.
 
 ```
             rx port 0..7                       shared                               tx port 0..7
  AXIS  +------------------+   keys   +---------------------+          +--------------------------+  AXIS
- ----->| receive, parse,  |--------->| stream id (2,048)   |          | scheduler (strict prio,  |-----> express
-       | cell assembly    |<---------| FDB (8,192), VLAN,  |          | per-class express/pre.)  |-----> preemptable
-       +------------------+  class   | stream config       |          | two egress contexts:     |-----> hold
-          | cells    | record        +---------------------+          | reader, editor, output   |
-          v          v                                                 +--------------------------+
- +-------------------+   +-------------------+   enqueue   +----------------------+   ^ cells   ^ dequeue
- | cell buffer       |   | decision pipeline |------------>| queue manager        |---|---------+
- | 4,096 x 64 B,     |   | filter, dest set, |             | frame table, 64      |   |
- | free list         |<--| class, edits      |             | queues, admission,   |   |
- +-------------------+   +-------------------+             | reference counts     |   |
-          |__________________________________________________________________________|
+ ----->| receive, parse,  |--------->| stream id (2,048)   |          | gate control list, hold, |-----> express
+       | cell assembly    |<---------| FDB (8,192), VLAN,  |          | guard band, strict prio, |-----> preemptable
+       +------------------+  class   | stream config,      |          | two egress contexts:     |-----> hold
+          | cells    | record        | stream gates (256)  |          | reader, editor, output   |
+          v          v               +---------------------+          +--------------------------+
+ +-------------------+   +-------------------------+  enqueue  +------------------+   ^ cells  ^ dequeue
+ | cell buffer       |   | decision pipeline:      |---------->| queue manager    |---|--------+
+ | 4,096 x 64 B,     |   | filter, meters (512),   |           | frame table, 64  |   |
+ | free list         |<--| sequence generation and |           | queues, reference|   |
+ +-------------------+   | recovery (1,024), dest  |           | counts           |   |
+          |              +-------------------------+           +------------------+   |
+          |___________________________________________________________________________|
  APB4 ---> configuration: registers, table commands, commit engine, counters ---> irq
 ```
 
 The specification of everything seen at the ports and registers is in `doc/interface.rst`. The register
-header for software is `sw/ct_regs.h`. The review of the design plan, with the test that covers each finding,
-is in `doc/design_review.rst`.
+header for software is `sw/ct_regs.h`. The review of the design plan and of the landed design, with the test
+that covers each finding, is in `doc/design_review.rst`, and the test plan is in `doc/test_plan.rst`.
 
 ## Features
 
-The list below names what is built and tested in this tree. Features that are not built yet are listed under
-known issues.
+The list below names what is built in this tree. Features that are not built, and built features whose tests
+fail, are listed under known issues.
 
 | area | feature |
 |---|---|
 | ingress | AXI4-Stream receive with `tready` equal to `ready_o`, 64-byte cell assembly with two cells of staging and a pre-allocated next cell, parsing of up to two VLAN tags, R-TAG, IPv4, IPv6, UDP and TCP ports, drops for MAC error, length and no buffer, discard of the fragment cut by reset |
-| classification | stream identification in 2,048 entries (four hashed ways of 512 and a stash of 8), null, source, active destination and IP methods, forwarding database of 8,192 entries with learning and aging, VLAN table with member and untagged sets, ingress VLAN filtering, per-stream configuration |
+| classification | stream identification in 2,048 entries (four hashed ways of 512 and a stash of 8), null, source, active destination and IP methods, forwarding database of 8,192 entries with learning, relocation of learned entries and aging, VLAN table with member and untagged sets, ingress VLAN filtering, per-stream configuration |
+| filtering and policing | stream filters with maximum SDU and oversize blocking, 256 stream gates with lists from a shared pool of 1,024 entries and internal priority values, 512 two-rate three-color meters (color aware, coupling, drop on yellow, mark all red), per-stream filter counters |
+| replication and elimination | sequence generation for 1,024 streams, splitting to a port set, sequence recovery (vector with a history of 1 to 32, match), reset timeout, latent error detection, recovery counters, separate recovery states for streams changed by a commit |
 | buffer and queues | 4,096 cells with even write and odd read slots, linked free list with one-write splice, frame table by head cell, 64 queues with head caches, multicast reference counts, per-queue and per-port admission |
-| egress | strict priority per stream, per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
-| configuration | APB4 slave, table commands, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, post-commit sync, cancel, per-port counters, interrupt |
+| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, strict priority per stream, per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
+| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel, per-port counters with 64-bit byte counters, interrupt |
 
 ## Building and testing
 
 The EDA tools are the ones on the path of the reference machine (Verilator 5.052, slang, Yosys with
-`read_slang`, Verible). `.ci/run` installs tshark and scapy, then runs the three targets below.
+`read_slang`, Verible). `.ci/run` installs tshark and scapy, then runs the four targets below.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
 | `make elab` | slang unassigned-variable check, then Yosys: hierarchy, `check -assert` (loops, multiple drivers) and a latch search |
-| `make test` | unit testbenches, the reference model's self-test with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
+| `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests |
 | `make target-load` | the full-load target at 20,000 frames per port (outside per-landing CI) |
-| `make model` | Murphi model checks of sequence recovery with rumur (outside CI, about four minutes) |
-| `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI, about an hour) |
+| `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
+| `make target-commit` | 200 random commits under full load (outside per-landing CI) |
+| `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
+| `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI) |
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls in that order.
+The test command is `make lint elab test mutants`, which `.ci/run` calls in that order. A top-level test named
+in `dv/tests/known_failures.list` is reported as a known failure and does not fail the run.
 
 ## Measured results
 
-Each figure names the make target that measured it. Where a run was reduced or left out, the line says so.
+Each figure names the make target that measured it. Where a run was reduced, left out or made on an earlier
+tree, the line says so.
 
 | figure | result | requirement | make target |
 |---|---|---|---|
-| last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 29 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
-| full load on all eight ports, 64-byte unicast | no loss at 500 frames per port | no loss at 20,000 frames per port | `make test` (`target_load_64`, reduced count) |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
+| full load on all eight ports, 64-byte unicast | no loss at 20,000 frames per port (160,056 frames), on the tree before the gate control list, meter and recovery merge | no loss at 20,000 frames per port | `make target-load` |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| scheduled start after gate opening | 80 openings on port 5 and port 0, each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
-| forwarding database learning | the first refused learn of random addresses came between 2,700 and 3,400 entries | 8,192 entries | `make test` (lookup unit testbench) |
-| synthesis, whole design (tree of the same day, before the last lookup changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
-| simulation speed of the top-level testbench | 10 to 27 us of switch time per second | none | `make test` (printed by each test) |
+| forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
+| top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
+| synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
-The 20,000-frame loads run with `make target-load`, outside the per-landing CI. At the measured simulation
-speed the 64-byte load takes about a quarter of an hour and the 1,518-byte load about four and a half hours, so
-neither full-size figure is claimed here. The synthesis figure is a pre-placement estimate. 545 data nets,
-mostly RAM address and write-enable nets that fan out to many macros, exceed the slew limit there, so paths
-through them are not trustworthy until placement buffers them. Layout (`make pnr`) has not been run.
+The synthesis figure is a pre-placement estimate of an earlier tree. Two runs on the present tree did not
+finish (one ran out of memory, one was stopped), so no figure of the present tree is claimed. Layout
+(`make pnr`) has not been run.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- Gate control lists, the length-aware guard band, credit-based shapers and hold and release are not built. The scheduler sees every gate open, the guard band always passes and `hold_o` stays low.
-- Stream gates, meters, sequence generation, sequence recovery and splitting are not built. The stream gate unit answers open with no internal priority, and their tables answer `TST_BAD_OP`.
-- Per-stream counters and 64-bit counters are not built. The per-port counters are 32 bits and wrap.
-- Targets 3 and 4 are not measured, because their features are not built.
-- Target 1 is measured only at reduced frame counts, because the full-size runs take longer than a landing allows.
-- The top-level testbench takes 15 to 20 minutes to compile, because Verilator inlines every test into one large process. CI therefore runs longer than its ten-minute aim.
+- Credit-based shapers are not built. There was no time to specify their units and rounding and to test them.
+- The per-class maximum SDU (DROP_OVERRUN) is not built, so a frame longer than every window of its class blocks its queue.
+- Per-port, per-class transmit counters are not built, because the transmit events carry no class.
+- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
+- The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
+- No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
+- A frame whose first beat lands next to a commit flip can leave with the VLAN tagging of the other version (`commit_edit_binding`, and `commit_random_load` in its long runs). The cause is not yet traced to the design's version binding or to the testbench's time reference.
+- The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
+- The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail (a sequence number passes twice within the history on one port, and fewer distinct numbers leave than predicted). Not yet traced to the design or the model.
+- The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
+- A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
+- A CANCEL restarts every written list with closed gates up to its next cycle boundary.
+- The minimum stream gate interval for exact first-byte evaluation is 12 us, because the gate engine visits a gate every 4 cycles.
+- The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
+- The target-4 test covers stream tables, VLAN sets, forwarding masks and priority maps in its random commits, and not port gate control lists.
+- The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
+- `ct_fdb.sv` (944 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
+- Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
-- The forwarding database has no relocation on learning, so random learning is first refused at about a third of its capacity.
-- The guaranteed stream identification capacity is any 8 keys. Larger figures are measured on random keys.
+- The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The latent error interrupt bit has no source yet.
-- The testbench compiles with Verilator lint warnings switched off.
-- The planted fault in the decision pipeline has no catching test yet (its test, a commit under traffic, is not written), so the decision pipeline's share of the planted faults is not in CI.
+- The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
 - Coverage and formal targets are not set up.
-- The top-level test `reset_mid_traffic` fails and is listed in `dv/tests/known_failures.list`. After its reset it floods several ports into 1G egress ports above their line rate, and the test does not allow the queue-full refusals that follow, so the reset behaviour it exists for is not yet shown at the top level.
-- scapy and tshark check the reference model (scapy pcaps in, tshark decoding of the predicted egress frames). A top-level test that feeds the same pcaps to the switch and decodes its egress pcaps with tshark is not written yet.
-- There is no top-level test of a commit under traffic. Commits are covered by the configuration unit testbench and by one commit at the start of most top-level tests.
