@@ -33,14 +33,15 @@ DR-19 concern schedules and recovery state across a commit.
        into the new list.
      - While a commit is pending, the effective time counts as a close for every class
        the new list does not keep open, and the new entries follow in the look-ahead.
-     - gcl_commit_guard_band
+          - gcl_commit_guard_band (a known failure)
+
    * - DR-3
      - high
      - A preemptable frame is held mid-frame and the express frame picked for an opening
        gate waits behind it in a single egress context.
      - Two complete egress contexts per port, one per stream, each with its own reader,
        staging, editor and output register.
-     - tx_two_contexts, gcl_hold_express_open
+     - tx_two_contexts, gcl_hold_express_open (a known failure)
    * - DR-4
      - high
      - With one hash, 1,024 varied keys overflow about 5% of the four-way buckets, so
@@ -72,7 +73,7 @@ DR-19 concern schedules and recovery state across a commit.
        the flow overtake it.
      - Every byte edit binds at the first byte in. A class that changes stream waits until
        its frame in progress on the old stream has ended.
-     - dv/unit/tx (class order across a preemption change); commit_edit_binding,
+     - dv/unit/tx (class order across a preemption change); commit_edit_binding (a known failure),
        commit_under_traffic, dr7_gate_edit_binding
    * - DR-8
      - high
@@ -83,7 +84,8 @@ DR-19 concern schedules and recovery state across a commit.
        to the first boundary at or after it. The stretch or cut is decided at each old
        cycle start on the look-ahead timeline, and a cycle whose decision point has
        passed is cut.
-     - gcl_past_commit_extension
+          - gcl_past_commit_extension (a known failure)
+
    * - DR-9
      - high
      - A commit lands inside a set-and-hold window and the new list has no release, so
@@ -112,16 +114,17 @@ DR-19 concern schedules and recovery state across a commit.
      - medium
      - Two frames of one stream on two ports hit one meter in consecutive cycles, and the
        coupled bucket update is five or six dependent 32-bit steps, about 6 ns.
-     - The update is pipelined over two or three cycles and a frame waits while its meter
-       is in flight. The wait is in the latency budget.
-     - meter_back_to_back (a known failure until the meters are built)
+     - The update is pipelined, and the updated buckets are forwarded between stages, so two
+       frames of one meter in consecutive cycles are metered one after the other and the
+       decision pipeline never waits.
+     - meter_back_to_back, and the meter unit testbench (back-to-back frames of one meter)
    * - DR-13
      - medium
      - A stream gate read at frame end misses the state at the first byte when three
        transitions of 4 us pass during a 1,518-byte frame on a 1G port.
      - The gate is evaluated in the lookup stage at the first-byte time and its result is
        carried with the frame.
-     - stream_gate_short_intervals (a known failure until the stream gates are built)
+     - stream_gate_short_intervals
    * - DR-14
      - medium
      - The full-load target with 1,518-byte frames is about 79 million cycles, well past
@@ -146,7 +149,7 @@ DR-19 concern schedules and recovery state across a commit.
      - A changed stream keeps separate old and new recovery states until its old-version
        frames have drained. The frame's recorded version selects the state, and the new
        one starts from reset.
-     - rcvy_commit_in_flight (a known failure until sequence recovery is built)
+     - rcvy_commit_in_flight, and commit_in_flight of the recovery unit testbench
    * - DR-17
      - medium
      - A commit that changes only one port's list restarts the unchanged schedules of
@@ -169,8 +172,8 @@ DR-19 concern schedules and recovery state across a commit.
        schedules run on from stale state.
      - Any forward advance of more than 16 ns in one cycle, normal advance plus servo
        correction, is a time step, and every schedule restarts from the new time.
-     - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by
-       gcl_time_step_forward
+     - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by gcl_time_step_forward (a known failure) and the
+       step tests of the list engine unit testbench
    * - DR-20
      - high
      - Random source addresses are learned under traffic. Neither learning nor INSERT
@@ -179,7 +182,7 @@ DR-19 concern schedules and recovery state across a commit.
      - The learning engine relocates a resident key to a free slot among its own other
        candidates, so that the first refusal of random learning comes at no less than 85%
        of the slots (6,964 entries). Lookups must find a moved key throughout.
-     - learn_relocation (known failure until relocation is built)
+     - learn_relocation, and the lookup unit testbench
    * - DR-21
      - medium
      - Reset in mid-traffic had no passing top-level test. After the reset the tables are
@@ -197,7 +200,8 @@ DR-19 concern schedules and recovery state across a commit.
      - Commits under full load on all eight ports check every copy against the version of
        its first byte. Frames straddle the flip on every port, and a frame from a
        100 Mb/s MAC that outlasts the sync checks that the commit completes only after it.
-     - commit_under_traffic (three seeds), commit_edit_binding
+          - commit_under_traffic (three seeds), commit_edit_binding (a known failure)
+
    * - DR-23
      - medium
      - scapy frames and tshark decoding checked only the reference model, so the switch's
