@@ -224,7 +224,9 @@ seeds.
        results changed in place in a full bucket, 1,024 random keys, filling to the first
        TST_FULL against a reference hash, relocation under saturated lookups, learning,
        moves, flush, learn queue overflow, aging, 12,000 random classifications against a
-       model
+       model, random learning to the first refusal (at least 6,963 entries) with lookups of
+       learned addresses while they move, and relocations during an aging sweep and a
+       FLUSH with every entry visited once
    * - buf
      - ``ct_buf_tb``
      - buffer and queue manager together against a model: cell data and read latency,
@@ -239,6 +241,35 @@ seeds.
      - ``tb_scheduler``
      - strict priority per stream, the wait of a class that changes stream, the
        guard-band compare at the close time
+   * - tx
+     - ``tb_gcl_engine``
+     - the list engine against an independent timeline model: gate states and segments,
+       commits with stretch and cut, a late arm, an unwritten list running on, cancel,
+       hold and release with advances, time steps
+   * - tx
+     - ``tb_gcl_tables``
+     - TBL_GCL reads and writes in both banks, the clear after reset, the sync copy and
+       the written flags
+   * - tx
+     - ``tb_tx_port`` (gates, openings)
+     - every start checked against the gate and the guard band, and a frame started
+       exactly 2 cycles after each of 80 gate openings
+   * - psfp
+     - ``tb_psfp`` (meter)
+     - the meters against an independent model at green, yellow and red boundaries,
+       color aware and color blind, coupling, mark all red, back-to-back frames of one
+       meter, buckets reset for written meters at a commit
+   * - psfp
+     - ``tb_psfp`` (gate)
+     - stream gate states at query times near transitions against a schedule model,
+       commits with stretch, cut and a late arm, a gate moved in the same commit as its
+       new list, time steps
+   * - frer
+     - ``tb_frer``
+     - recovery against an independent model: vector and match, history 1 and 32, loss,
+       duplication and reorder, rollover during a reset timeout, back-to-back frames of
+       one stream, a timer visit meeting a frame, latent error, a frame in flight across a
+       commit, late copies, and the at-most-once invariant on every frame
    * - cfg
      - ``tb_ct_cfg``
      - reset and ``pready_o``, every register and ``pslverr_o`` rule, the TIME latch,
@@ -280,7 +311,7 @@ Invariants
        counter against the model)
    * - recovery passes each sequence number at most once within its history
      - a check of every output frame of a recovering stream in every test that has one,
-       and rcvy_history_once
+       and rcvy_history_once, and every frame of ``tb_frer``
 
 Targets
 -------
