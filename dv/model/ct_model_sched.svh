@@ -8,7 +8,7 @@ localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
 localparam int unsigned GUARD_WINDOW_SEGMENTS = 4;
 localparam int unsigned DECISION_SEGMENTS = 5;
 localparam int unsigned WIRE_EXTRA_BYTES = 24;
-localparam int unsigned WIRE_MIN_BYTES = 60;
+localparam int unsigned WIRE_PAD_BYTES = 60;
 
 // one stretch of a port timeline over which the gates and the hold state stay the same
 typedef struct {
@@ -269,7 +269,7 @@ class ct_wire;
   static function longint frame_ns(int length, speed_e speed);
     longint bytes;
     bytes = longint'(length);
-    if (bytes < longint'(WIRE_MIN_BYTES)) bytes = longint'(WIRE_MIN_BYTES);
+    if (bytes < longint'(WIRE_PAD_BYTES)) bytes = longint'(WIRE_PAD_BYTES);
     bytes += longint'(WIRE_EXTRA_BYTES);
     return (bytes * 8 * 1000 + rate_mbps(speed) - 1) / rate_mbps(speed);
   endfunction
@@ -364,7 +364,7 @@ class ct_sched_model;
   function bit start_rule(ct_gate_timeline timeline, int port, int tc, int length,
                           longint check_ns, longint base_ns, output string why);
     longint close;
-    longint wire_ns;
+    longint transmit_ns;
     gate_segment_t s;
     s = timeline.segment(check_ns);
     if (s.uncertain) begin
@@ -372,14 +372,14 @@ class ct_sched_model;
       return 1;
     end
     close = close_time(timeline, tc, check_ns);
-    wire_ns = ct_wire::frame_ns(length, speed[port]);
+    transmit_ns = ct_wire::frame_ns(length, speed[port]);
     if (close < 0) begin
       why = $sformatf("gate %0d closed at %0d", tc, check_ns);
       return 0;
     end
-    if (close != SCHED_NEVER_NS && wire_ns + longint'(GUARD_MARGIN_NS) > close - base_ns) begin
+    if (close != SCHED_NEVER_NS && transmit_ns + longint'(GUARD_MARGIN_NS) > close - base_ns) begin
       why = $sformatf("%0d bytes (%0d ns) at %0d run past the close of gate %0d at %0d", length,
-                      wire_ns, base_ns, tc, close);
+                      transmit_ns, base_ns, tc, close);
       return 0;
     end
     why = "";

@@ -217,17 +217,17 @@ module ct_model_sched_selftest;
   task automatic shaper();
     ct_cbs_model cbs;
     longint t;
-    longint wire_ns;
+    longint transmit_ns;
     real credit;
     cbs = new(100_000_000, 1_000_000_000, 24);
-    wire_ns = cbs.frame_ns(1000);
-    check(wire_ns == 8192, $sformatf("wire time %0d", wire_ns));
+    transmit_ns = cbs.frame_ns(1000);
+    check(transmit_ns == 8192, $sformatf("wire time %0d", transmit_ns));
     t = 0;
     for (int i = 0; i < 10; i++) begin
       credit = cbs.start(t, 1000);
       check(credit > -1.0, $sformatf("frame %0d starts at credit %f", i, credit));
-      cbs.finish(t + wire_ns);
-      t += wire_ns * 10;
+      cbs.finish(t + transmit_ns);
+      t += transmit_ns * 10;
     end
     check(cbs.starts == 10 && cbs.sent_bytes == 10_000, "counts");
     credit = cbs.start(t - 100, 1000);

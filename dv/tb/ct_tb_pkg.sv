@@ -74,6 +74,7 @@ package ct_tb_pkg;
   int unsigned tx_backpressure_percent[NUM_PORTS];
   int unsigned tx_preempt_stall_percent[NUM_PORTS];
 
+  `include "ct_tb_tx_event.svh"
   `include "ct_tb_sched.svh"
 
   function automatic void tb_error(string message);

@@ -1,17 +1,3 @@
-// one frame seen at an egress stream, stamped with cycles and block time
-class ct_tb_tx_event;
-  int unsigned     port;
-  bit              stream;
-  int unsigned     id;
-  int unsigned     length;
-  longint unsigned valid_cycle;
-  longint unsigned first_cycle;
-  longint unsigned last_cycle;
-  longint          valid_ns;
-  longint          first_ns;
-  longint          last_ns;
-endclass
-
 typedef struct {
   longint unsigned cycle;
   longint          ns;
@@ -27,15 +13,21 @@ longint block_ring[BLOCK_RING];
 longint unsigned block_cycle;
 longint block_now;
 
+typedef logic [$clog2(BLOCK_RING)-1:0] ring_slot_t;
+
+function automatic ring_slot_t ring_slot(longint unsigned at);
+  return ring_slot_t'(at % 64'(BLOCK_RING));
+endfunction
+
 // first cycle whose block time is at or after t, within the last BLOCK_RING cycles
 function automatic longint unsigned cycle_at(longint t);
   longint unsigned at;
   at = block_cycle;
-  while (at > 0 && block_cycle - at < BLOCK_RING - 1 && block_ring[(at-1)%BLOCK_RING] >= t) at--;
+  while (at > 0 && block_cycle - at < 64'(BLOCK_RING - 1) && block_ring[ring_slot(at-1)] >= t) at--;
   return at;
 endfunction
 
 function automatic longint block_time_of(longint unsigned at);
-  if (block_cycle - at >= BLOCK_RING) return -1;
-  return block_ring[at%BLOCK_RING];
+  if (block_cycle - at >= 64'(BLOCK_RING)) return -1;
+  return block_ring[ring_slot(at)];
 endfunction

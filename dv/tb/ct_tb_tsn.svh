@@ -29,7 +29,7 @@ task automatic meter_write(input int unsigned meter, input meter_param_t params)
 endtask
 
 task automatic rcvy_write(input stream_t stream, input rcvy_entry_t params);
-  tsn_write(TBL_RCVY, stream, tbl_data_t'(params));
+  tsn_write(TBL_RCVY, 32'(stream), tbl_data_t'(params));
 endtask
 
 // a list of (open, interval) steps from pool index start, and the gate that runs it
@@ -66,7 +66,7 @@ endtask
 // reads of the per-stream counters; the model checks every word it can predict
 task automatic stream_counts(input stream_t stream, output logic [31:0] words[6]);
   tbl_data_t data;
-  tsn_read(TBL_STREAM_CNT, stream, data);
+  tsn_read(TBL_STREAM_CNT, 32'(stream), data);
   for (int i = 0; i < 6; i++) words[i] = data[32*i+:32];
   if (words[0] != words[3] + words[4] || words[3] != words[1] + words[2]) begin
     tb_error($sformatf("stream %0d counters break matching = passing SDU + not passing SDU = %0d",
@@ -76,7 +76,7 @@ endtask
 
 task automatic rcvy_counts(input stream_t stream, output logic [31:0] words[9]);
   tbl_data_t data;
-  tsn_read(TBL_RCVY_CNT, stream, data);
+  tsn_read(TBL_RCVY_CNT, 32'(stream), data);
   for (int i = 0; i < 9; i++) words[i] = data[32*i+:32];
 endtask
 
@@ -204,9 +204,9 @@ endtask
 task automatic feature_probe(input tbl_id_e tbl, output bit built);
   tbl_status_e status;
   logic [TBL_INDEX_W-1:0] slot;
-  tbl_data_t data;
+  tbl_data_t response;
   model.tsn.probing = 1'b1;
-  u_apb.table_op(tbl, TOP_READ, 1'b0, '0, '0, status, slot, data);
+  u_apb.table_op(tbl, TOP_READ, 1'b0, '0, '0, status, slot, response);
   model.tsn.probing = 1'b0;
   built = status != TST_BAD_OP;
 endtask

@@ -69,20 +69,20 @@ module ct_tb_tx_monitor
     end
   endfunction
 
-  function automatic void watch(int unsigned stream, logic valid, logic ready, logic last,
+  function automatic void watch(int unsigned stream, logic valid, logic tready, logic last,
                                 logic [KEEP_W-1:0] keep, logic [BEAT_W-1:0] data);
     ct_tb_tx_event frame;
     if (valid && open_event[stream] == null) begin
       frame = new();
       frame.port = PORT;
-      frame.stream = stream;
+      frame.stream = 1'(stream);
       frame.valid_cycle = tick;
       frame.valid_ns = block_ns;
       frame.first_cycle = 0;
       frame.length = 0;
       open_event[stream] = frame;
     end
-    if (!(valid && ready)) return;
+    if (!(valid && tready)) return;
     frame = open_event[stream];
     if (frame.length == 0) begin
       frame.first_cycle = tick;
@@ -113,7 +113,7 @@ module ct_tb_tx_monitor
     if (PORT == 0) begin
       block_cycle = tick;
       block_now = block_ns;
-      block_ring[tick%BLOCK_RING] = block_ns;
+      block_ring[ring_slot(tick)] = block_ns;
     end
     if (!ready_i) begin
       for (int s = 0; s < STREAMS; s++) open_event[s] = null;

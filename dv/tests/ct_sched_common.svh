@@ -3,7 +3,6 @@
 localparam vid_t SCHED_VID = 1;
 localparam longint SCHED_COMMIT_SLACK_NS = 400;
 localparam int unsigned SCHED_ARM_CYCLES = 100;
-localparam int unsigned SCHED_SETTLE_CYCLES = 1000;
 localparam int unsigned SCHED_START_LIMIT = 2;
 
 typedef struct {

@@ -37,13 +37,13 @@ task automatic test_commit_edit_binding();
     binding_burst(SOURCE, 12);
     wait_sent();
     wait_cycles(200);
-    vlan_write(COMMIT_VID, '1, direction ? 8'h00 : port_mask_t'(1 << TARGET));
+    vlan_write(COMMIT_VID, '1, direction != 0 ? 8'h00 : port_mask_t'(1 << TARGET));
     rewrite_config.rewrite_en = direction[0];
-    rewrite_config.rtag_ports = direction ? port_mask_t'(1 << TARGET) : '0;
+    rewrite_config.rtag_ports = direction != 0 ? port_mask_t'(1 << TARGET) : '0;
     rtag_config.rtag_ports = rewrite_config.rtag_ports;
     stream_write(REWRITE, rewrite_config);
     stream_write(RTAG, rtag_config);
-    u_apb.port_write(TARGET, REG_PORT_PRIO_MAP, direction ? 32'h00fac688 : 32'h00000000);
+    u_apb.port_write(TARGET, REG_PORT_PRIO_MAP, direction != 0 ? 32'h00fac688 : 32'h00000000);
     commit();
     binding_burst(SOURCE, 12);
     wait_sent();
@@ -81,7 +81,7 @@ task automatic test_commit_edit_binding();
     port_speed[SLOW_PORT] = SPEED_100M;
     slow = send(SLOW_PORT, commit_frame(SLOW_PORT, 1400));
     lead_ns = $urandom_range(2500, 200);
-    while (ptp_now + lead_ns < when) @(posedge clk);
+    while (ptp_now + 64'(lead_ns) < when) @(posedge clk);
     for (int port = 2; port < NUM_PORTS; port += 2) begin
       if (port != SLOW_PORT) void'(send(port, commit_frame(port, 1508)));
     end

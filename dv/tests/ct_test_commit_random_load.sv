@@ -122,27 +122,27 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
     host = $urandom_range(HOSTS - 1, 1);
     stream = stream_t'(STREAM_BASE + HOSTS * port + host);
     config_entry = '0;
-    config_entry.rtag_ports = $urandom_range(1) ? '1 : '0;
-    config_entry.rewrite_en = $urandom_range(1);
+    config_entry.rtag_ports = $urandom_range(1) != 0 ? '1 : '0;
+    config_entry.rewrite_en = 1'($urandom_range(1));
     config_entry.rw_da = load_host(port ^ 1, $urandom_range(HOSTS - 1, 1));
     config_entry.rw_vid = VID;
     config_entry.rw_pcp = pcp_t'($urandom_range(7));
     config_entry.max_sdu = ($urandom_range(3) == 0) ? len_t'(120) : '0;
     if (built[TBL_GATE]) begin
-      config_entry.gate_en = $urandom_range(1);
+      config_entry.gate_en = 1'($urandom_range(1));
       config_entry.gate = gate_t'($urandom_range(7));
       changes["stream gate bindings"] += config_entry.gate_en;
     end
     if (built[TBL_METER] && port >= 2) begin
-      config_entry.meter_en = $urandom_range(1);
+      config_entry.meter_en = 1'($urandom_range(1));
       config_entry.meter = meter_t'(port);
       changes["meter bindings"] += config_entry.meter_en;
     end
     if (built[TBL_RCVY]) begin
       rcvy_entry_t params;
-      config_entry.seq_rcvy_en = $urandom_range(1);
+      config_entry.seq_rcvy_en = 1'($urandom_range(1));
       config_entry.seq_gen_en = $urandom_range(3) == 0;
-      params = rcvy_params($urandom_range(32, 1), 0, $urandom_range(1));
+      params = rcvy_params($urandom_range(32, 1), 0, 1'($urandom_range(1)));
       rcvy_write(stream, params);
       changes["recovery parameters"]++;
       changes["sequence generation"] += config_entry.seq_gen_en;
@@ -152,27 +152,27 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
   end
 
   // port lists: forwarding masks, the untagged set, priority maps
-  if ($urandom_range(1)) begin
+  if ($urandom_range(1) != 0) begin
     int unsigned port;
     port = $urandom_range(NUM_PORTS - 1);
     fdb_static(load_host(port ^ 1, $urandom_range(HOSTS - 1, 1)), VID,
-               $urandom_range(1) ? port_mask_t'(1 << (port ^ 1)) : '0);
+               $urandom_range(1) != 0 ? port_mask_t'(1 << (port ^ 1)) : '0);
     changes["forwarding port masks"]++;
   end
-  if ($urandom_range(1)) begin
+  if ($urandom_range(1) != 0) begin
     vlan_write(VID, '1, port_mask_t'($urandom_range(255)));
     changes["VLAN untagged sets"]++;
   end
-  if ($urandom_range(1)) begin
+  if ($urandom_range(1) != 0) begin
     u_apb.port_write($urandom_range(NUM_PORTS - 1), REG_PORT_PRIO_MAP, 32'($urandom) & 32'hff_ffff);
     changes["priority maps"]++;
   end
 
   // gate schedules of at least the exact minimum interval, and meters
-  if (built[TBL_GATE] && $urandom_range(1)) begin
+  if (built[TBL_GATE] && $urandom_range(1) != 0) begin
     int unsigned gate;
     gate = $urandom_range(7);
-    if ($urandom_range(2) == 0) gate_fixed(gate, $urandom_range(1));
+    if ($urandom_range(2) == 0) gate_fixed(gate, 1'($urandom_range(1)));
     else begin
       bit open[$];
       longint intervals[$];
@@ -183,10 +183,10 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
       cycle_ns = 0;
       entries = $urandom_range(4, 2);
       for (int e = 0; e < entries; e++) begin
-        open.push_back($urandom_range(1));
+        open.push_back(1'($urandom_range(1)));
         intervals.push_back(longint'($urandom_range(30, 10)) * 1000);
         ipv.push_back(pcp_t'($urandom_range(7)));
-        ipv_valid.push_back($urandom_range(1));
+        ipv_valid.push_back(1'($urandom_range(1)));
         cycle_ns += intervals[e];
       end
       gate_list(gate, 32 * gate, open, intervals, cycle_ns, longint'($urandom_range(20)) * 1000, ipv,
@@ -194,10 +194,10 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
     end
     changes["stream gate schedules"]++;
   end
-  if (built[TBL_METER] && $urandom_range(1)) begin
+  if (built[TBL_METER] && $urandom_range(1) != 0) begin
     meter_param_t params;
-    params = $urandom_range(1) ? meter_params(0, '1, 0, '1) : meter_params(0, 0, 0, 0);
-    params.color_aware = $urandom_range(1);
+    params = $urandom_range(1) != 0 ? meter_params(0, '1, 0, '1) : meter_params(0, 0, 0, 0);
+    params.color_aware = 1'($urandom_range(1));
     meter_write($urandom_range(NUM_PORTS - 1, 2), params);
     changes["meter parameters"]++;
   end
@@ -214,11 +214,11 @@ task automatic random_commit(ref int unsigned changes[string]);
   if ($urandom_range(3) == 0) begin
     longint cycle_ns;
     cycle_ns = longint'($urandom_range(20_000, 3_000));
-    commit_arm(now + COMMIT_LEAD_NS - longint'($urandom_range(3, 2)) * cycle_ns -
-               longint'($urandom_range(3 * cycle_ns / 4, cycle_ns / 4)), cycle_ns);
+    commit_arm(now + 64'(COMMIT_LEAD_NS) - longint'($urandom_range(3, 2)) * cycle_ns -
+               longint'($urandom_range(32'(3 * cycle_ns / 4), 32'(cycle_ns / 4))), cycle_ns);
     changes["commits at a past base time"]++;
   end else begin
-    commit_arm(now + COMMIT_LEAD_NS + 500 + longint'($urandom_range(20_000)));
+    commit_arm(now + 64'(COMMIT_LEAD_NS) + 500 + longint'($urandom_range(20_000)));
     changes["commits at a future time"]++;
   end
   commit_wait(count_before);

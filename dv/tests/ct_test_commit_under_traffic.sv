@@ -20,7 +20,7 @@ task automatic test_commit_under_traffic();
   if (!$value$plusargs("commits=%d", commits)) commits = 6;
   commit_setup();
   for (int i = 0; i < int'(COMMIT_HANDLES) / 2; i++) commit_random_stream();
-  foreach (commit_key_pool[i]) if ($urandom_range(1)) commit_key_set(commit_key_pool[i]);
+  foreach (commit_key_pool[i]) if ($urandom_range(1) != 0) commit_key_set(commit_key_pool[i]);
   commit();
 
   fork
@@ -208,7 +208,7 @@ task automatic commit_random_changes();
     for (int pcp = 0; pcp < NUM_TC; pcp++) value[3*pcp+:3] = 3'($urandom_range(7));
     u_apb.port_write($urandom_range(NUM_PORTS - 1), REG_PORT_PRIO_MAP, value);
   end
-  if ($urandom_range(1)) begin
+  if ($urandom_range(1) != 0) begin
     u_apb.port_write($urandom_range(NUM_PORTS - 1), REG_PORT_PREEMPT, 32'($urandom_range(255)));
   end
 
@@ -216,7 +216,7 @@ task automatic commit_random_changes();
   for (int i = 0; i < 4; i++) begin
     sid_key_t key;
     key = commit_key_pool[$urandom_range(commit_key_pool.size() - 1)];
-    if (model.admin.sid.exists(key) && $urandom_range(1)) commit_key_delete(key);
+    if (model.admin.sid.exists(key) && $urandom_range(1) != 0) commit_key_delete(key);
     else commit_key_set(key);
   end
   for (int i = 0; i < 3; i++) commit_random_stream();

@@ -95,7 +95,7 @@ task automatic test_drop_reasons_balance();
     if (total[i] == 0) tb_error($sformatf("no frame was counted as %s", port_cnt_e'(i)));
   end
   check_equal("DROP_OVERRUN", CNT_W'(total[CNT_DROP_OVERRUN]), 0);
-  for (int s = 0; s < STREAMS; s++) stream_counts(stream_t'(SDU_STREAM + s), words);
+  for (int s = 0; s < STREAMS; s++) stream_counts(SDU_STREAM + stream_t'(s), words);
   rcvy_counts(RCVY_STREAM, rcvy_words);
   check_equal("recovery passed + discarded", rcvy_words[0] + rcvy_words[1], 4);
   check_equal("recovery discarded against DROP_SEQ_DISCARD", rcvy_words[1],

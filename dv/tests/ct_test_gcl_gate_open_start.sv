@@ -66,7 +66,7 @@ task automatic test_gcl_gate_open_start();
         list[port].add(GCL_SET_GATES, NUM_TC'(1) << windows[port][i].tc, length);
       end
       offset += length;
-      if ($urandom_range(1)) begin
+      if ($urandom_range(1) != 0) begin
         length = scale * longint'($urandom_range(1000, 200));
         list[port].add(GCL_SET_GATES, '0, length);
         offset += length;
@@ -76,7 +76,7 @@ task automatic test_gcl_gate_open_start();
       length = windows[port][i].close_ns - windows[port][i].open_ns;
       bytes = (length - WINDOW_MARGIN_NS) * ct_wire::rate_mbps(sched.speed[port]) / 8000 -
           longint'(WIRE_EXTRA_BYTES);
-      max_bytes[port][windows[port][i].tc] = (bytes > MAX_BYTES) ? MAX_BYTES : int'(bytes);
+      max_bytes[port][windows[port][i].tc] = (bytes > 64'(MAX_BYTES)) ? MAX_BYTES : int'(bytes);
     end
     list[port].cycle_ns = offset;
     gcl_write(port, list[port]);
@@ -140,7 +140,8 @@ task automatic test_gcl_gate_open_start();
         bit queued;
         count = windows[port].size();
         w = windows[port][evaluated[port] % count];
-        cycle_start = sched_effective_ns + longint'(evaluated[port] / count) * list[port].cycle_ns;
+        cycle_start = sched_effective_ns +
+            longint'(64'(evaluated[port]) / 64'(count)) * list[port].cycle_ns;
         if (cycle_start + w.close_ns + 1000 > block_now) break;
         evaluated[port]++;
         tc = w.tc;

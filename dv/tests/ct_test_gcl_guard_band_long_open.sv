@@ -25,7 +25,7 @@ task automatic test_gcl_guard_band_long_open();
   sched_drain(2_000_000);
 
   // back to back at line rate, apart from the cycles of each start check
-  budget = longint'(FRAMES - 1) * (ct_wire::frame_ns(BYTES, SPEED_1G) + 64);
+  budget = (longint'(FRAMES) - 1) * (ct_wire::frame_ns(BYTES, SPEED_1G) + 64);
   for (int port = 2; port < NUM_PORTS; port++) begin
     count[port] = 0;
     foreach (sched_by_class[port][0][i]) begin

@@ -31,7 +31,7 @@ task automatic test_gcl_hold_express_open();
     for (int i = 0; i < 8; i++) void'(sched_send(SOURCE, TARGET, i % 4, 1504 - 97 * i));
     express[c] = sched_send(SOURCE, TARGET, 7, 300);
     void'(sched_send(SOURCE, TARGET, 7, 800));
-    wait_until_ns(sched_effective_ns + (c + 1) * CYCLE_NS + 2_000);
+    wait_until_ns(sched_effective_ns + (64'(c) + 1) * CYCLE_NS + 2_000);
     sched_check_starts(TARGET);
     sched_expect_first(express[c], sched_effective_ns + c * CYCLE_NS + PREEMPT_NS,
                        $sformatf("cycle %0d express", c));

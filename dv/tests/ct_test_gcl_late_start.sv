@@ -26,7 +26,7 @@ task automatic test_gcl_late_start();
         frames++;
       end
     end
-    wait_until_ns(sched_effective_ns + (c + 1) * 4 * WINDOW_NS);
+    wait_until_ns(sched_effective_ns + (64'(c) + 1) * 4 * WINDOW_NS);
     sched_check_all_starts();
   end
   sched_drain(2_000_000);

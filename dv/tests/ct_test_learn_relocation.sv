@@ -57,8 +57,8 @@ task automatic test_learn_relocation();
       if (cycle >= next_token && learned < target && port == token_port) begin
         sa = learn_random_mac(known);
         pending[port].push_back(sa);
-        pending_at[port].push_back(cycle + USABLE_DELAY);
-        next_token = cycle + LEARN_SPACING;
+        pending_at[port].push_back(cycle + 64'(USABLE_DELAY));
+        next_token = cycle + 64'(LEARN_SPACING);
         token_port = (token_port + 1) % NUM_PORTS;
         learned++;
         if (learned % REPORT_EVERY == 0) begin
@@ -90,7 +90,7 @@ function automatic mac_t learn_random_mac(ref mac_t known[mac_t]);
     mac[40] = 1'b0;
     mac[41] = 1'b1;
   end while (known.exists(mac));
-  known[mac] = 1'b1;
+  known[mac] = mac_t'(1);
   return mac;
 endfunction
 

@@ -9,7 +9,6 @@ task automatic test_meter_conformance();
   meter_param_t params[METERS];
   stream_cfg_t config_entry;
   logic [31:0] words[6];
-  logic [APB_DW-1:0] count_before;
 
   start_dut();
   vlan_write(VID, 8'b0000_0101, 8'b0000_0000);

@@ -53,8 +53,8 @@ task automatic test_pcap_tshark();
       if (next[port] < frames[port].size() && rx_queue[port].size() == 0 &&
           cycle >= next_cycle[port]) begin
         void'(send(port, frames[port][next[port]]));
-        next_cycle[port] = cycle + GAP_FACTOR * (frames[port][next[port]].size() + 24) *
-            CREDIT_ONE / RATE_1G;
+        next_cycle[port] = cycle + GAP_FACTOR * (64'(frames[port][next[port]].size()) + 24) *
+            CREDIT_ONE / 64'(RATE_1G);
         next[port]++;
         total--;
       end

@@ -34,7 +34,7 @@ task automatic test_rcvy_commit_changed();
   config_entry.seq_rcvy_en = 1'b1;
   stream_write(CHANGED, config_entry);
   u_apb.read_ok(REG_COMMIT_COUNT, count_before);
-  flip_ns = longint'(ptp_now) + 4 * COMMIT_LEAD_NS + FRAMES / 2 * STEP_NS;
+  flip_ns = longint'(ptp_now) + 4 * COMMIT_LEAD_NS + 64'(FRAMES) / 2 * STEP_NS;
   commit_arm(flip_ns);
 
   // each step sends the first copies, then the second copies half a step later

@@ -74,7 +74,7 @@ task automatic test_reset_mid_traffic();
     model_check_outputs();
     check_counters();
     check_cells();
-    reset_check_state(hosts, ghosts, staged_key, STAGED_VID, STAGED_STREAM);
+    reset_check_state(ghosts, staged_key, STAGED_VID, STAGED_STREAM);
   end
 
   // the switch works normally afterwards
@@ -144,7 +144,7 @@ task automatic reset_stage(input sid_key_t key, input vid_t vid, input stream_t 
   if (status != TST_OK) tb_error($sformatf("sid insert before the reset: %s", status.name()));
   for (int port = 0; port < NUM_PORTS; port++) begin
     u_apb.port_write(port, REG_PORT_PREEMPT, 32'h0f);
-    u_apb.port_write(port, REG_PORT_PRIO_MAP, 32'(port % 2 ? 24'h053977 : 24'hfac688));
+    u_apb.port_write(port, REG_PORT_PRIO_MAP, 32'(port % 2 != 0 ? 24'h053977 : 24'hfac688));
   end
   u_apb.write_ok(REG_MAX_FRAME_LEN, 32'd2000);
 endtask
@@ -166,7 +166,7 @@ task automatic reset_wait_flip();
   do begin
     wait_cycles(32);
     u_apb.read_ok(REG_COMMIT_STATUS, status);
-    if (cycle - start > FLIP_TIMEOUT) begin
+    if (cycle - start > 64'(FLIP_TIMEOUT)) begin
       tb_error("the commit never flipped");
       break;
     end
@@ -213,8 +213,8 @@ task automatic reset_first_accesses();
 endtask
 
 // Every read below is also checked against the model, which was reset with the switch.
-task automatic reset_check_state(input mac_t hosts[NUM_PORTS], input mac_t ghosts[NUM_PORTS],
-                                 input sid_key_t key, input vid_t vid, input stream_t handle);
+task automatic reset_check_state(input mac_t ghosts[NUM_PORTS], input sid_key_t key,
+                                 input vid_t vid, input stream_t handle);
   logic [APB_DW-1:0] value;
   tbl_status_e status;
   logic [TBL_INDEX_W-1:0] slot;
@@ -257,12 +257,12 @@ task automatic reset_check_state(input mac_t hosts[NUM_PORTS], input mac_t ghost
     for (int v = 0; v < 3; v++) begin
       u_apb.table_op(TBL_VLAN, TOP_READ, view[0], TBL_INDEX_W'(vid + vid_t'(v)), '0, status, slot,
                      response);
-      if (response[15:0] != 0) tb_error($sformatf("VLAN %0d after reset: %04x", vid + v,
+      if (response[15:0] != 0) tb_error($sformatf("VLAN %0d after reset: %04x", 32'(vid) + v,
                                                   response[15:0]));
       u_apb.table_op(TBL_STREAM, TOP_READ, view[0], TBL_INDEX_W'(handle + stream_t'(v)), '0,
                      status, slot, response);
       if (response[$bits(stream_cfg_t)-1:0] != 0) tb_error($sformatf(
-            "stream %0d after reset is not zero", handle + v));
+            "stream %0d after reset is not zero", 32'(handle) + v));
     end
   end
 endtask

@@ -28,7 +28,7 @@ task automatic test_stream_gate_move_commit();
   stream_write(MOVED, config_entry);
   gate_list(4, 400, '{0, 1}, '{12_000, 18_000}, 30_000);
   u_apb.read_ok(REG_COMMIT_COUNT, count_before);
-  flip_ns = longint'(ptp_now) + COMMIT_LEAD_NS + 60 * STEP_NS + 7_777;
+  flip_ns = longint'(ptp_now) + 64'(COMMIT_LEAD_NS) + 60 * STEP_NS + 7_777;
   commit_arm(flip_ns);
 
   // one frame a step on each stream, and a burst from port 3 whose first bytes span the flip
