@@ -33,8 +33,7 @@ DR-19 concern schedules and recovery state across a commit.
        into the new list.
      - While a commit is pending, the effective time counts as a close for every class
        the new list does not keep open, and the new entries follow in the look-ahead.
-          - gcl_commit_guard_band (a known failure)
-
+     - gcl_commit_guard_band (a known failure)
    * - DR-3
      - high
      - A preemptable frame is held mid-frame and the express frame picked for an opening
@@ -73,7 +72,7 @@ DR-19 concern schedules and recovery state across a commit.
        the flow overtake it.
      - Every byte edit binds at the first byte in. A class that changes stream waits until
        its frame in progress on the old stream has ended.
-     - dv/unit/tx (class order across a preemption change); commit_edit_binding (a known failure),
+     - dv/unit/tx (class order across a preemption change); commit_edit_binding,
        commit_under_traffic, dr7_gate_edit_binding
    * - DR-8
      - high
@@ -84,8 +83,7 @@ DR-19 concern schedules and recovery state across a commit.
        to the first boundary at or after it. The stretch or cut is decided at each old
        cycle start on the look-ahead timeline, and a cycle whose decision point has
        passed is cut.
-          - gcl_past_commit_extension (a known failure)
-
+     - gcl_past_commit_extension (a known failure)
    * - DR-9
      - high
      - A commit lands inside a set-and-hold window and the new list has no release, so
@@ -172,8 +170,9 @@ DR-19 concern schedules and recovery state across a commit.
        schedules run on from stale state.
      - Any forward advance of more than 16 ns in one cycle, normal advance plus servo
        correction, is a time step, and every schedule restarts from the new time.
-     - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by gcl_time_step_forward (a known failure) and the
-       step tests of the list engine unit testbench
+     - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by
+       gcl_time_step_forward (a known failure) and the step tests of the list engine unit
+       testbench
    * - DR-20
      - high
      - Random source addresses are learned under traffic. Neither learning nor INSERT
@@ -200,8 +199,7 @@ DR-19 concern schedules and recovery state across a commit.
      - Commits under full load on all eight ports check every copy against the version of
        its first byte. Frames straddle the flip on every port, and a frame from a
        100 Mb/s MAC that outlasts the sync checks that the commit completes only after it.
-          - commit_under_traffic (three seeds), commit_edit_binding (a known failure)
-
+     - commit_under_traffic (three seeds), commit_edit_binding
    * - DR-23
      - medium
      - scapy frames and tshark decoding checked only the reference model, so the switch's

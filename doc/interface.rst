@@ -1862,8 +1862,6 @@ The six values of one READ come from one cycle, so ``matching`` equals
 ``passing_sdu + not_passing_sdu`` and ``passing_sdu`` equals
 ``passing + not_passing`` in every response (modulo 2\ :sup:`32`).
 
-TBL_FDB (static entries), TBL_VLAN, TBL_STREAM, TBL_GATE, TBL_GATE_LIST and TBL_METER, the
-port registers and MAX_FRAME_LEN.
 Gate control list table
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -138,16 +138,6 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        version, and a class that turns express does not overtake its stalled preemptable
        frame (DR-7)
 
-The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
-egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat
-becomes valid, the first and last beats taken and every edge of ``hold_o`` with the block
-time, which it derives from ``ptp_time_i`` as the design does. The scheduling model
-(``dv/model/ct_model_sched.svh``) holds the timeline of every port as the design knew it
-over time, and every first beat is checked against the start rule of the specification
-with the block times of two and three cycles before it. Near an arm the rule passes if
-either the old or the new timeline allows the start. Where a test knows that a frame was
-queued before its gate opened, it also checks that the frame starts within 2 cycles of the
-opening. ``hold_o`` is compared with the model in every cycle of a range.
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
        neighbours and rogue copies; every number leaves once and the recovery counters
@@ -188,6 +178,17 @@ opening. ``hold_o`` is compared with the model in every cycle of a range.
      - every drop reason in one run, with the per-port and per-stream counter balances
    * - commit_random_load
      - random commits under full load on all eight ports (target 4, four commits here)
+
+The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
+egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat
+becomes valid, the first and last beats taken and every edge of ``hold_o`` with the block
+time, which it derives from ``ptp_time_i`` as the design does. The scheduling model
+(``dv/model/ct_model_sched.svh``) holds the timeline of every port as the design knew it
+over time, and every first beat is checked against the start rule of the specification
+with the block times of two and three cycles before it. Near an arm the rule passes if
+either the old or the new timeline allows the start. Where a test knows that a frame was
+queued before its gate opened, it also checks that the frame starts within 2 cycles of the
+opening. ``hold_o`` is compared with the model in every cycle of a range.
 
 Every traffic test ends with the same checks: every frame predicted by the model has left
 on the right port and stream in flow order and nothing else has, all 160 counters equal

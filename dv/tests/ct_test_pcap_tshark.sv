@@ -19,6 +19,10 @@ task automatic test_pcap_tshark();
 
   // scapy writes the input pcaps and the stream keys
   status = $system($sformatf("rm -rf %s && mkdir -p %s/in", folder, folder));
+  if (status != 0) begin
+    tb_error($sformatf("could not create %s/in, status %0d", folder, status));
+    finish_test();
+  end
   status = $system($sformatf(
       "python3 %s/dv/tests/cases/gen_frames.py %s/in --seed %0d --count %0d --streams %s/in/streams.txt > %s/gen.log 2>&1",
       script_root, folder, seed, count, folder, folder));
