@@ -62,7 +62,8 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
 | `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI) |
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls in that order. A top-level test named
+The test command is `make -j3 lint elab test` followed by `make mutants`, which `.ci/run` calls. The
+first runs lint and elaboration beside the tests, because both are single-threaded. A top-level test named
 in `dv/tests/known_failures.list` is reported as a known failure and does not fail the run.
 
 ## Measured results
