@@ -113,4 +113,7 @@ Each line gives the issue and its reason.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
+- The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
+- The Yosys elaboration of the whole design takes 15 to 20 minutes, most of it in the front end's process pruning of the flattened design, so CI runs it beside the tests and the 15-minute aim for `.ci/run` is likely missed.
+- The relocation of forwarding database entries changed the lookup stage after the plan's review, and no review of that change was held.
 - Coverage and formal targets are not set up.
