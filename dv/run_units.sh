@@ -5,6 +5,9 @@ build=${1:-build/unit}
 mkdir -p "$build"
 passed=0
 failed=0
+# the reference model's own check runs beside the unit testbenches: directed self-tests, then
+# scapy pcaps through the model decoded by tshark
+(bash dv/tools/model_check.sh "$build/model" >"$build/model.log" 2>&1; echo $? >"$build/model.rc") &
 for script in dv/unit/*/run.sh; do
   unit=$(basename "$(dirname "$script")")
   (bash "$script" "$build/$unit" >"$build/$unit.log" 2>&1; echo $? >"$build/$unit.rc") &
@@ -21,8 +24,7 @@ for script in dv/unit/*/run.sh; do
     failed=$((failed + 1))
   fi
 done
-# the reference model's own check: directed self-test, then scapy pcaps through the model decoded by tshark
-if bash dv/tools/model_check.sh "$build/model" >"$build/model.log" 2>&1; then
+if [ "$(cat "$build/model.rc")" = 0 ]; then
   echo "PASS unit model"
   passed=$((passed + 1))
 else
