@@ -108,6 +108,7 @@ module ct_tb_rx_bfm
       if (offset == 0) begin
         frame.first_cycle = cycle + 1;
         frame.first_time  = ptp_now;
+        frame.data_first  = 1'b1;
       end
       offset += count;
       last = (offset >= frame.data.size());
