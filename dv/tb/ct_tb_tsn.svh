@@ -2,6 +2,7 @@
 
 localparam mac_t TSN_LISTENER = 48'h02_00_00_00_0c_b0;
 localparam mac_t TSN_TALKER = 48'h02_00_00_00_0c_a0;
+localparam mac_t TSN_FILLER = 48'h02_00_00_00_0c_f0;
 
 // table writes and reads
 
@@ -145,14 +146,16 @@ endfunction
 
 task automatic rcvy_watch(input stream_t stream, input rcvy_entry_t params);
   rcvy_watch_history[int'(stream)] = ct_rcvy_state::history_length(params);
+  rcvy_watch_match[int'(stream)] = params.match_alg;
   rcvy_watch_timeout_ns[int'(stream)] = (params.reset_ticks == 0) ? -1 :
       (longint'(params.reset_ticks) - 1) * RCVY_TICK_NS - RCVY_ROUND_NS;
 endtask
 
 // A number may pass again on one port only after a reset: a new recovery state from a commit
 // (selected by the version of the copy that passed), or a reset timeout, which needs the stream
-// to have passed nothing for at least the shortest timeout. Frames the scoreboard rejects are
-// checked too.
+// to have passed nothing for at least the shortest timeout. The match algorithm keeps only the
+// last number, so there a number may pass again once another has passed after it. Frames the
+// scoreboard rejects are checked too.
 
 // the R-TAG and header decode by tshark over the output pcaps
 task automatic tshark_open(output string dir);
@@ -250,6 +253,74 @@ task automatic rcvy_paths(input stream_t stream, input mac_t da, input int unsig
   foreach (path_b[i]) begin
     void'(send_member(port_b, stream, path_b[i], rtag_frame(
                       da, 1'b0, '0, '0, path_b[i], length, talker_frame_id(stream, path_b[i], round))));
+  end
+endtask
+
+// Two member streams at line rate, where a negative number is a filler frame that holds the
+// slot of a lost copy. Both paths have as many slots, so the copies of one number stay within
+// a slot of each other however much either path loses.
+task automatic rcvy_paths_filled(input stream_t stream, input mac_t da, input int unsigned port_a,
+                                 input int path_a[$], input int unsigned port_b, input int path_b[$],
+                                 input int unsigned length, input int unsigned offset_cycles);
+  if (path_a.size() != path_b.size()) tb_error("member paths of unequal length");
+  foreach (path_a[i]) rcvy_slot_frame(stream, da, port_a, path_a[i], length);
+  wait_cycles(offset_cycles);
+  foreach (path_b[i]) rcvy_slot_frame(stream, da, port_b, path_b[i], length);
+endtask
+
+// a filler goes to an address whose static entry has no port, so it is dropped as DROP_NO_DEST
+task automatic rcvy_filler_entry();
+  fdb_static(TSN_FILLER, 1, '0);
+endtask
+
+function automatic void rcvy_slot_frame(input stream_t stream, input mac_t da,
+                                        input int unsigned port, input int number,
+                                        input int unsigned length);
+  if (number < 0) begin
+    void'(send(port, l2_frame(TSN_FILLER, TSN_TALKER, 1'b0, '0, '0, length, new_id())));
+    return;
+  end
+  void'(send_member(port, stream, seq_t'(number), rtag_frame(
+                    da, 1'b0, '0, '0, seq_t'(number), length,
+                    talker_frame_id(stream, seq_t'(number)))));
+endfunction
+
+// a copy placed in a time slot, keeping the slots in order
+function automatic void rcvy_place(ref seq_t numbers[$], ref int slots[$], input seq_t number,
+                                   input int slot);
+  int at;
+  at = slots.size();
+  while (at > 0 && slots[at-1] > slot) at--;
+  numbers.insert(at, number);
+  slots.insert(at, slot);
+endfunction
+
+// Copies sent in time slots, path b offset_cycles behind path a, so a lost copy leaves a gap
+// and the two paths never drift apart by more than the copies queued in a slot.
+task automatic rcvy_paths_slotted(input stream_t stream, input mac_t da, input int unsigned port_a,
+                                  input seq_t numbers_a[$], input int slots_a[$],
+                                  input int unsigned port_b, input seq_t numbers_b[$],
+                                  input int slots_b[$], input int unsigned length,
+                                  input int unsigned slot_cycles, input int unsigned offset_cycles);
+  int last;
+  int next_a;
+  int next_b;
+  last = 0;
+  if (slots_a.size() != 0) last = slots_a[slots_a.size()-1];
+  if (slots_b.size() != 0 && slots_b[slots_b.size()-1] > last) last = slots_b[slots_b.size()-1];
+  next_a = 0;
+  next_b = 0;
+  for (int slot = 0; slot <= last; slot++) begin
+    while (next_a < numbers_a.size() && slots_a[next_a] == slot) begin
+      rcvy_slot_frame(stream, da, port_a, int'(numbers_a[next_a]), length);
+      next_a++;
+    end
+    wait_cycles(offset_cycles);
+    while (next_b < numbers_b.size() && slots_b[next_b] == slot) begin
+      rcvy_slot_frame(stream, da, port_b, int'(numbers_b[next_b]), length);
+      next_b++;
+    end
+    wait_cycles(slot_cycles - offset_cycles);
   end
 endtask
 
