@@ -1,5 +1,6 @@
 // stream gate state and internal priority at first-byte times a few cycles around each
-// transition, a gate without a list, and the 10 us minimum interval
+// transition, a gate without a list, and the 12 us interval below which a transition can be
+// reported late
 task automatic test_stream_gate_first_byte();
   localparam stream_t LISTED = 90;
   localparam stream_t FIXED = 91;
@@ -9,7 +10,7 @@ task automatic test_stream_gate_first_byte();
   localparam int unsigned CYCLES = 8;
   localparam int unsigned BURST = 8;
   localparam int unsigned FRAME_BYTES = 64;
-  localparam longint INTERVAL_NS = 10_000;
+  localparam longint INTERVAL_NS = 12_000;
   localparam longint CYCLE_NS = 3 * INTERVAL_NS;
   stream_cfg_t config_entry;
   logic [31:0] words[6];

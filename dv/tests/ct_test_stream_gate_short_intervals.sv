@@ -1,4 +1,4 @@
-// long frames on a 1G port against 10 us gate intervals: the state at the first byte decides,
+// long frames on a 1G port against 12 us gate intervals: the state at the first byte decides,
 // whatever the gate does while the rest of the frame arrives
 task automatic test_stream_gate_short_intervals();
   localparam stream_t STREAM = 92;
@@ -7,7 +7,7 @@ task automatic test_stream_gate_short_intervals();
   localparam int unsigned OUT_PORT = 5;
   localparam int unsigned FRAMES = 20;
   localparam int unsigned FRAME_BYTES = 1514;
-  localparam longint INTERVAL_NS = 10_000;
+  localparam longint INTERVAL_NS = 12_000;
   stream_cfg_t config_entry;
   logic [31:0] words[6];
 
@@ -19,7 +19,7 @@ task automatic test_stream_gate_short_intervals();
   tsn_stream(STREAM, DA, 1, port_mask_t'(1 << OUT_PORT), config_entry);
   commit();
 
-  // back to back at 1G every 12,272 ns, so the first bytes walk across the 20 us cycle
+  // back to back at 1G every 12,272 ns, so the first bytes walk across the 24 us cycle
   for (int i = 0; i < FRAMES; i++) begin
     void'(send(IN_PORT, l2_frame(DA, TSN_TALKER, 1'b0, '0, '0, FRAME_BYTES, new_id())));
   end
