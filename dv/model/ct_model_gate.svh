@@ -116,6 +116,44 @@ class ct_stream_gate_timeline;
     return lists[piece.list_index].at_offset((t - piece.anchor_ns) % cycle);
   endfunction
 
+  // latest entry boundary, cycle start or piece start at or before t
+  function longint last_boundary(longint t);
+    gate_piece_t piece;
+    ct_gate_list list;
+    longint cycle_start;
+    longint boundary;
+    longint offset;
+    int found;
+    found = -1;
+    foreach (pieces[i]) if (pieces[i].from_ns <= t) found = i;
+    if (found < 0) return 0;
+    piece = pieces[found];
+    if (piece.fixed) return piece.from_ns;
+    list = lists[piece.list_index];
+    cycle_start = t - (t - piece.anchor_ns) % list.cycle_ns;
+    boundary = cycle_start;
+    offset = 0;
+    foreach (list.entries[i]) begin
+      if (cycle_start + offset > t || offset >= list.cycle_ns) break;
+      boundary = cycle_start + offset;
+      offset += list.entries[i].interval_ns;
+    end
+    return (boundary > piece.from_ns) ? boundary : piece.from_ns;
+  endfunction
+
+  // first cycle start of a running list at or after t, or -1 without a running list at t
+  function longint next_cycle_start(longint t);
+    gate_piece_t piece;
+    longint cycle;
+    int found;
+    found = -1;
+    foreach (pieces[i]) if (pieces[i].from_ns <= t) found = i;
+    if (found < 0 || pieces[found].fixed) return -1;
+    piece = pieces[found];
+    cycle = lists[piece.list_index].cycle_ns;
+    return piece.anchor_ns + ((t - piece.anchor_ns + cycle - 1) / cycle) * cycle;
+  endfunction
+
   // A new list starts its first cycle at the effective time. The first old cycle that starts
   // with the effective time known and within its cycle time plus extension ends there, so
   // when it would have ended earlier its last state holds until the effective time. Any

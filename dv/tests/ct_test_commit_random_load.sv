@@ -168,7 +168,7 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
     changes["priority maps"]++;
   end
 
-  // gate schedules of at least the exact minimum interval, and meters
+  // gate schedules above the exact minimum interval, and meters
   if (built[TBL_GATE] && $urandom_range(1) != 0) begin
     int unsigned gate;
     gate = $urandom_range(7);
@@ -184,7 +184,7 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
       entries = $urandom_range(4, 2);
       for (int e = 0; e < entries; e++) begin
         open.push_back(1'($urandom_range(1)));
-        intervals.push_back(longint'($urandom_range(30, 10)) * 1000);
+        intervals.push_back(longint'($urandom_range(30, 15)) * 1000);
         ipv.push_back(pcp_t'($urandom_range(7)));
         ipv_valid.push_back(1'($urandom_range(1)));
         cycle_ns += intervals[e];
@@ -203,23 +203,74 @@ task automatic random_change_set(input bit built[tbl_id_e], ref int unsigned cha
   end
 endtask
 
+localparam longint GATE_EXACT_NS = 12_000;
+localparam longint GATE_DECISION_CLEAR_NS = 2_000;
+
 // a commit at a random future time, or at a past base time rolled forward by its cycle
 task automatic random_commit(ref int unsigned changes[string]);
   logic [APB_DW-1:0] count_before;
-  longint now;
+  longint time_ns;
+  longint cycle_ns;
   u_apb.read_ok(REG_COMMIT_COUNT, count_before);
-  now = longint'(ptp_now);
-  // A past base time is placed so that the boundary it rolls to is at least a quarter cycle
-  // clear of now plus the lead, because the design takes now a few cycles before the bench.
-  if ($urandom_range(3) == 0) begin
-    longint cycle_ns;
-    cycle_ns = longint'($urandom_range(20_000, 3_000));
-    commit_arm(now + 64'(COMMIT_LEAD_NS) - longint'($urandom_range(3, 2)) * cycle_ns -
-               longint'($urandom_range(32'(3 * cycle_ns / 4), 32'(cycle_ns / 4))), cycle_ns);
-    changes["commits at a past base time"]++;
-  end else begin
-    commit_arm(now + 64'(COMMIT_LEAD_NS) + 500 + longint'($urandom_range(20_000)));
-    changes["commits at a future time"]++;
-  end
+  random_commit_time(changes, time_ns, cycle_ns);
+  commit_arm(time_ns, cycle_ns);
   commit_wait(count_before);
+endtask
+
+// A past base time is placed so that the boundary it rolls to is at least a quarter cycle clear
+// of now plus the lead, because the design takes now a few cycles before the bench. Both forms
+// keep the stream gate rules exact for a gate written in the staging: no cycle of its old list
+// starts near the arm write, where its stretch decision would be in doubt, and the effective
+// time lies at least GATE_EXACT_NS after the gate's last transition, so a cut leaves no short
+// interval.
+task automatic random_commit_time(ref int unsigned changes[string], output longint time_ns,
+                                  output longint cycle_ns);
+  localparam int unsigned TRIES = 200;
+  longint now;
+  longint effective;
+  gate_decision_clear();
+  now = longint'(ptp_now);
+  if ($urandom_range(3) == 0) begin
+    longint fraction;
+    longint cycles;
+    cycle_ns = longint'($urandom_range(20_000, 3_000));
+    fraction = longint'($urandom_range(32'(3 * cycle_ns / 4), 32'(cycle_ns / 4)));
+    cycles = longint'($urandom_range(3, 2));
+    time_ns = now + 64'(COMMIT_LEAD_NS) - cycles * cycle_ns - fraction;
+    effective = now + 64'(COMMIT_LEAD_NS) + cycle_ns - fraction;
+    if (gate_effective_clear(effective)) begin
+      changes["commits at a past base time"]++;
+      return;
+    end
+  end
+  cycle_ns = 0;
+  time_ns = now + 64'(COMMIT_LEAD_NS) + 500 + longint'($urandom_range(20_000));
+  for (int i = 0; i < TRIES && !gate_effective_clear(time_ns); i++) time_ns += 500;
+  if (!gate_effective_clear(time_ns)) tb_error("no effective time clear of the written gates");
+  changes["commits at a future time"]++;
+endtask
+
+// the effective time is far enough from the last transition of every gate written
+function automatic bit gate_effective_clear(input longint effective);
+  foreach (model.tsn.gate_written[g]) begin
+    if (effective - model.tsn.gates[g].last_boundary(effective - 1) < GATE_EXACT_NS) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// waits until no written gate starts a cycle in the next few microseconds
+task automatic gate_decision_clear();
+  forever begin
+    longint now;
+    longint wait_until;
+    now = longint'(ptp_now);
+    wait_until = -1;
+    foreach (model.tsn.gate_written[g]) begin
+      longint next;
+      next = model.tsn.gates[g].next_cycle_start(now);
+      if (next >= 0 && next - now < GATE_DECISION_CLEAR_NS) wait_until = next + 500;
+    end
+    if (wait_until < 0) return;
+    wait_until_ptp_ns(wait_until);
+  end
 endtask
