@@ -67,7 +67,7 @@ target-gate:
 # 200 random commits under full load, outside per-landing CI
 target-commit:
 	mkdir -p $(BUILD)
-	grep '^commit_random_load ' dv/tests/targets.list > $(BUILD)/target_commit.list
+	grep -E '^commit_random_(load|all) ' dv/tests/targets.list > $(BUILD)/target_commit.list
 	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_commit.list
 
 # planted faults, each on a copy of the tree against its catching test

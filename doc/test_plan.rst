@@ -140,11 +140,13 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
 
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
-       neighbours and rogue copies; every number leaves once and the recovery counters
-       match
+       neighbours and rogue copies, lost slots filled with frames dropped as no destination
+       so the paths stay within the history; every number leaves once and the recovery
+       counters match
    * - rcvy_history_once
-     - random loss, repeats and late copies on two member streams, vector and match
-       algorithms, against the at-most-once rule (two seeds)
+     - random loss, repeats and late copies on two member streams sent in time slots,
+       vector and match algorithms, against the at-most-once rule of each algorithm (two
+       seeds)
    * - rcvy_seq_rollover_timeout
      - numbers wrap from 65,535 to 0 while the reset timer runs, and across a reset
        timeout, with a late copy from before the wrap
@@ -170,7 +172,7 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - gate states and internal priority values at first-byte times a few cycles around
        every transition, and a gate without a list
    * - stream_gate_short_intervals
-     - 1,514-byte frames on a 1G port against 10 us gate intervals (DR-13)
+     - 1,514-byte frames on a 1G port against 12 us gate intervals (DR-13)
    * - stream_gate_move_commit
      - a stream moved to another gate in the same commit as that gate's new schedule, with
        first bytes on both sides of the flip
@@ -178,6 +180,10 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - every drop reason in one run, with the per-port and per-stream counter balances
    * - commit_random_load
      - random commits under full load on all eight ports (target 4, four commits here)
+   * - commit_random_all
+     - random commits under full load that also write the port gate control lists, with
+       every frame start and ``hold_o`` around each effective time checked on every port
+       (target 4, four commits here)
 
 The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
 egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat
@@ -334,7 +340,7 @@ Targets
      - gcl_gate_open_start, 60 list cycles (``dv/tests/targets.list``)
      - ``make target-gate`` (outside per-landing CI)
    * - 4, 200 random commits under full load
-     - commit_random_load (``dv/tests/targets.list``)
+     - commit_random_load, commit_random_all (``dv/tests/targets.list``)
      - ``make target-commit`` (outside per-landing CI)
 
 Planned tests

@@ -47,6 +47,7 @@
 `include "ct_test_stream_gate_move_commit.sv"
 `include "ct_test_drop_reasons_balance.sv"
 `include "ct_test_commit_random_load.sv"
+`include "ct_test_commit_random_all.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -98,6 +99,7 @@ task automatic run_test(input string name);
     "stream_gate_move_commit": test_stream_gate_move_commit();
     "drop_reasons_balance": test_drop_reasons_balance();
     "commit_random_load": test_commit_random_load();
+    "commit_random_all": test_commit_random_all();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
