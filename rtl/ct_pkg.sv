@@ -569,6 +569,15 @@ package ct_pkg;
     gate_state_t state;
   } gate_list_entry_t;
 
+  // what a gate query needs: the state before t1, from t1, and from t2
+  typedef struct packed {
+    gate_state_t s0;
+    time_t       t1;
+    gate_state_t s1;
+    time_t       t2;
+    gate_state_t s2;
+  } gate_view_t;
+
   typedef struct packed {
     logic        mark_red_en;
     logic        drop_yellow;
@@ -663,6 +672,15 @@ package ct_pkg;
       SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
       default: return WIRE_NS_W'(product >> 18);
     endcase
+  endfunction
+
+  function automatic gate_state_t gate_state_at(input gate_view_t view, input time_t at);
+    if (at < view.t1) begin
+      return view.s0;
+    end else if (at < view.t2) begin
+      return view.s1;
+    end
+    return view.s2;
   endfunction
 
   function automatic int unsigned clog2_min1(input int unsigned value);

@@ -27,73 +27,11 @@ module ct_stream_gates
     output logic     init_done_o
 );
 
-  // a transition is kept this long after it passes, for frames looked up late
-  localparam time_t LOOK_BACK_NS = 64'd8192;
   // first cycle boundary after a time step is at least this far from the step
   localparam time_t RESTART_NS = 64'd65536;
-  localparam time_t NEVER = '1;
   localparam int unsigned GATE_ENTRY_W = $bits(gate_entry_t);
   localparam int unsigned LIST_ENTRY_W = $bits(gate_list_entry_t);
-  localparam int unsigned POOL_W = 10;
-  localparam int unsigned DIV_STEPS = TIME_W;
-  localparam int unsigned DIV_W = $clog2(DIV_STEPS + 1);
-
-  localparam int unsigned REM_W = 33;
-
-  typedef logic [POOL_W-1:0] pool_t;
-  typedef logic [REM_W-1:0] rem_t;
-
-  // what a query needs: the state before t1, from t1, and from t2
-  typedef struct packed {
-    gate_state_t s0;
-    time_t       t1;
-    gate_state_t s1;
-    time_t       t2;
-    gate_state_t s2;
-  } view_t;
-
-  // the engine's copy adds the list position of the entry that starts at t2
-  typedef struct packed {
-    time_t       base;
-    logic        run;
-    pool_t       index;
-    time_t       cycle_start;
-    logic [31:0] interval;
-    view_t       view;
-  } record_t;
-
-  localparam int unsigned VIEW_W = $bits(view_t);
-  localparam int unsigned RECORD_W = $bits(record_t);
-
-  typedef enum logic [3:0] {
-    ST_INIT,
-    ST_WAIT,
-    ST_READ,
-    ST_PARAMS,
-    ST_DECIDE,
-    ST_WRITE,
-    ST_STEP_READ,
-    ST_STEP_PARAMS,
-    ST_STEP_DIVIDE,
-    ST_STEP_FETCH,
-    ST_STEP_WRITE
-  } state_e;
-
-  function automatic gate_state_t state_at(input view_t view, input time_t at);
-    if (at < view.t1) begin
-      return view.s0;
-    end else if (at < view.t2) begin
-      return view.s1;
-    end
-    return view.s2;
-  endfunction
-
-  function automatic logic [31:0] remainder_step(input logic [31:0] rem, input logic bit_in,
-                                                 input logic [31:0] divisor);
-    rem_t shifted;
-    shifted = {rem, bit_in};
-    return (shifted >= rem_t'(divisor)) ? 32'(shifted - rem_t'(divisor)) : shifted[31:0];
-  endfunction
+  localparam int unsigned VIEW_W = $bits(gate_view_t);
 
   // parameter banks
   logic gate_rd_en;
@@ -106,7 +44,7 @@ module ct_stream_gates
   logic gate_starve;
   logic list_rd_en;
   logic list_rd_bank;
-  pool_t list_rd_addr;
+  logic [9:0] list_rd_addr;
   logic [LIST_ENTRY_W-1:0] list_rdata;
   logic list_rsp_valid;
   tbl_rsp_t list_rsp;
@@ -114,13 +52,18 @@ module ct_stream_gates
   logic list_init_done;
   logic list_starve;
 
-  state_e state_q;
-  gate_t gate_q;
-  gate_entry_t gate_entry;
-  gate_list_entry_t list_entry;
-
-  assign gate_entry = gate_entry_t'(gate_rdata);
-  assign list_entry = gate_list_entry_t'(list_rdata);
+  // schedule engine
+  gate_t gate;
+  logic engine_ready;
+  logic view_write;
+  logic view_init;
+  gate_view_t view_wdata;
+  logic integrated;
+  logic first_valid;
+  gate_t first_gate;
+  gate_state_t first_state;
+  logic restarted;
+  logic step_last;
 
   ct_lkp_bank_table #(
       .DEPTH     (NUM_GATES),
@@ -133,7 +76,7 @@ module ct_stream_gates
       .ver_i      (ver_i),
       .rd_en_i    (gate_rd_en),
       .rd_bank_i  (gate_rd_bank),
-      .rd_addr_i  (gate_q),
+      .rd_addr_i  (gate),
       .rd_data_o  (gate_rdata),
       .cmd_valid_i(gate_cmd_valid_i),
       .cmd_i      (cmd_i),
@@ -207,33 +150,51 @@ module ct_stream_gates
   time_t restart_time_q;
   time_t last_now_q;
 
-  // engine records, and two copies of the query view so that a query never waits for a write
-  logic record_en, record_we;
-  record_t record_wdata, record_rdata;
+  // two copies of the query view, so that a query never waits for a write
   logic [1:0] view_en, view_we;
   gate_t [1:0] view_addr;
-  view_t [1:0] view_rdata;
-  view_t view_wdata;
-  logic view_write;
+  gate_view_t [1:0] view_rdata;
   logic [NUM_GATES-1:0] where_q;
   logic query_bank;
   logic write_bank;
 
-  ct_ram_sp #(
-      .DEPTH(NUM_GATES),
-      .WIDTH(RECORD_W)
-  ) u_record (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (record_en),
-      .we_i   (record_we),
-      .addr_i (gate_q),
-      .wdata_i(record_wdata),
-      .rdata_o(record_rdata)
+  ct_stream_gate_engine u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_i),
+      .ver_i         (ver_i),
+      .commit_eff_i  (commit_eff_i),
+      .time_step_i   (time_step_i),
+      .tables_ready_i(gate_init_done && list_init_done),
+      .live_i        (live_q),
+      .pending_i     (pending_q),
+      .known_i       (known_q),
+      .switch_i      (switch_q[gate]),
+      .first_ready_i (first_ready_q[gate]),
+      .frozen_time_i (frozen_time_q),
+      .restart_time_i(restart_time_q),
+      .gate_o        (gate),
+      .gate_rd_en_o  (gate_rd_en),
+      .gate_rd_bank_o(gate_rd_bank),
+      .gate_entry_i  (gate_entry_t'(gate_rdata)),
+      .list_rd_en_o  (list_rd_en),
+      .list_rd_bank_o(list_rd_bank),
+      .list_rd_addr_o(list_rd_addr),
+      .list_entry_i  (gate_list_entry_t'(list_rdata)),
+      .view_write_o  (view_write),
+      .view_init_o   (view_init),
+      .view_o        (view_wdata),
+      .integrated_o  (integrated),
+      .first_valid_o (first_valid),
+      .first_gate_o  (first_gate),
+      .first_state_o (first_state),
+      .restarted_o   (restarted),
+      .step_last_o   (step_last),
+      .ready_o       (engine_ready)
   );
 
   assign query_bank = where_q[query_gate_i];
-  assign write_bank = query_valid_i ? !query_bank : !where_q[gate_q];
+  assign write_bank = query_valid_i ? !query_bank : !where_q[gate];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_view
     always_comb begin
@@ -242,10 +203,10 @@ module ct_stream_gates
       view_addr[bank] = query_gate_i;
       if (query_valid_i && (query_bank == bank[0])) begin
         view_en[bank] = 1'b1;
-      end else if (view_write && ((state_q == ST_INIT) || (write_bank == bank[0]))) begin
+      end else if (view_write && (view_init || (write_bank == bank[0]))) begin
         view_en[bank]   = 1'b1;
         view_we[bank]   = 1'b1;
-        view_addr[bank] = gate_q;
+        view_addr[bank] = gate;
       end
     end
 
@@ -261,316 +222,6 @@ module ct_stream_gates
         .wdata_i(view_wdata),
         .rdata_o(view_rdata[bank])
     );
-  end
-
-  // engine registers
-  logic live_read_q;
-  logic switch_read_q;
-  logic ver_read_q;
-  record_t rec_q;
-  gate_entry_t cur_q;
-  gate_entry_t new_q;
-  time_t normal_end_q;
-  time_t stretch_end_q;
-  time_t entry_end_q;
-  time_t due_q;
-  logic last_entry_q;
-  logic integrate_q;
-  logic advance_q;
-  logic prefetch_q;
-  logic fetch_q;
-  record_t next_q;
-  logic first_fetch_q;
-  gate_t first_gate_q;
-  logic [31:0] div_rem_q;
-  time_t div_num_q;
-  logic [DIV_W-1:0] div_count_q;
-  logic step_back_q;
-  time_t step_distance_q;
-  logic step_skip;
-  logic step_last;
-  time_t restart_boundary;
-
-  // decision of one visit; the sums were formed a cycle earlier, so only compares remain
-  logic integrate, advance, prefetch;
-  logic applies, known, stretch, cut, ends_cycle;
-  time_t cycle_end, next_time;
-  pool_t   next_index;
-  record_t next_record;
-  logic has_list_cur, has_list_new;
-
-  assign has_list_cur = (cur_q.count != '0) && (cur_q.cycle_time != '0);
-  assign has_list_new = (new_q.count != '0) && (new_q.cycle_time != '0);
-
-  always_comb begin
-    integrate = switch_read_q && live_read_q;
-    prefetch = switch_read_q && !live_read_q && !first_ready_q[gate_q];
-    advance = !integrate && (rec_q.view.t2 != NEVER) && (now_i >= due_q);
-
-    applies = switch_read_q && !live_read_q;
-    known = pending_q && (known_q <= rec_q.cycle_start);
-    stretch = applies && known && (commit_eff_i <= stretch_end_q);
-    cut = applies && (commit_eff_i < normal_end_q);
-    cycle_end = (stretch || cut) ? commit_eff_i : normal_end_q;
-    ends_cycle = last_entry_q || (entry_end_q >= normal_end_q) || (cut && (entry_end_q >= commit_eff_i));
-    next_time = ends_cycle ? cycle_end : entry_end_q;
-    next_index = ends_cycle ? '0 : rec_q.index + 1'b1;
-
-    next_record = rec_q;
-    next_record.view.s0 = rec_q.view.s1;
-    next_record.view.t1 = rec_q.view.t2;
-    next_record.view.s1 = rec_q.view.s2;
-    if (integrate) begin
-      next_record.base = commit_eff_i;
-      next_record.run = has_list_cur;
-      next_record.index = '0;
-      next_record.cycle_start = commit_eff_i;
-      next_record.view.s0 = state_at(rec_q.view, commit_eff_i - 1'b1);
-      next_record.view.t1 = commit_eff_i;
-      next_record.view.s1 = cur_q.state;
-      next_record.view.t2 = has_list_cur ? commit_eff_i : NEVER;
-      next_record.view.s2 = cur_q.state;
-    end else if (!rec_q.run) begin
-      next_record.view.t2 = NEVER;
-    end else begin
-      next_record.index = next_index;
-      next_record.cycle_start = ends_cycle ? cycle_end : rec_q.cycle_start;
-      next_record.view.t2 = next_time;
-    end
-  end
-
-  // list reads: the engine takes the pool for one cycle of a visit, the prefetch for another
-  always_comb begin
-    gate_rd_en = 1'b0;
-    gate_rd_bank = ver_i;
-    list_rd_en = 1'b0;
-    list_rd_bank = ver_read_q;
-    list_rd_addr = '0;
-    record_en = 1'b0;
-    record_we = 1'b0;
-    record_wdata = next_q;
-    view_write = 1'b0;
-    view_wdata = next_q.view;
-    unique case (state_q)
-      ST_INIT: begin
-        record_en = 1'b1;
-        record_we = 1'b1;
-        record_wdata = '{
-            base: '0,
-            run: 1'b0,
-            index: '0,
-            cycle_start: '0,
-            interval: '0,
-            view: '{s0: '0, t1: '0, s1: '0, t2: NEVER, s2: '0}
-        };
-        view_write = 1'b1;
-        view_wdata = record_wdata.view;
-      end
-      ST_READ, ST_STEP_READ: begin
-        record_en  = 1'b1;
-        gate_rd_en = 1'b1;
-      end
-      ST_PARAMS: begin
-        gate_rd_en   = 1'b1;
-        gate_rd_bank = !ver_read_q;
-      end
-      ST_DECIDE: begin
-        list_rd_en   = (integrate && has_list_cur) || (advance && rec_q.run);
-        list_rd_addr = integrate ? cur_q.start : cur_q.start + next_index;
-      end
-      ST_WRITE: begin
-        record_en = integrate_q || advance_q;
-        record_we = integrate_q || advance_q;
-        view_write = integrate_q || advance_q;
-        list_rd_en = prefetch_q && has_list_new;
-        list_rd_bank = !ver_read_q;
-        list_rd_addr = new_q.start;
-      end
-      ST_STEP_FETCH: begin
-        list_rd_en   = 1'b1;
-        list_rd_bank = ver_i;
-        list_rd_addr = cur_q.start;
-      end
-      ST_STEP_WRITE: begin
-        record_en  = 1'b1;
-        record_we  = 1'b1;
-        view_write = 1'b1;
-      end
-      default: ;
-    endcase
-
-    // the pool entry read in the decide cycle arrives here
-    if (fetch_q) begin
-      record_wdata.view.s2 = list_entry.state;
-      record_wdata.interval = list_entry.interval;
-      view_wdata.s2 = list_entry.state;
-    end
-  end
-
-  // engine sequence
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= ST_INIT;
-      gate_q <= '0;
-      live_read_q <= 1'b0;
-      switch_read_q <= 1'b0;
-      ver_read_q <= 1'b0;
-      rec_q <= '0;
-      cur_q <= '0;
-      new_q <= '0;
-      normal_end_q <= '0;
-      stretch_end_q <= '0;
-      entry_end_q <= '0;
-      due_q <= '0;
-      last_entry_q <= 1'b0;
-      integrate_q <= 1'b0;
-      advance_q <= 1'b0;
-      prefetch_q <= 1'b0;
-      fetch_q <= 1'b0;
-      next_q <= '0;
-      first_fetch_q <= 1'b0;
-      first_gate_q <= '0;
-      div_rem_q <= '0;
-      div_num_q <= '0;
-      div_count_q <= '0;
-      step_back_q <= 1'b0;
-      step_distance_q <= '0;
-    end else begin
-      fetch_q <= 1'b0;
-      first_fetch_q <= 1'b0;
-      unique case (state_q)
-        ST_INIT: begin
-          gate_q <= gate_q + 1'b1;
-          if (gate_q == gate_t'(NUM_GATES - 1)) begin
-            state_q <= ST_WAIT;
-          end
-        end
-
-        ST_WAIT: begin
-          if (gate_init_done && list_init_done) begin
-            state_q <= ST_READ;
-          end
-        end
-
-        // the commit flags are sampled with the parameter read, so a visit decides on one view
-        // even when a flip or the next arm lands in the middle of it
-        ST_READ: begin
-          live_read_q <= live_q;
-          switch_read_q <= switch_q[gate_q];
-          ver_read_q <= ver_i;
-          state_q <= ST_PARAMS;
-        end
-
-        ST_PARAMS: begin
-          rec_q <= record_rdata;
-          cur_q <= gate_entry;
-          normal_end_q <= record_rdata.cycle_start + time_t'(gate_entry.cycle_time);
-          stretch_end_q <= record_rdata.cycle_start + time_t'(gate_entry.cycle_time)
-              + time_t'(gate_entry.cycle_ext);
-          entry_end_q <= record_rdata.view.t2 + time_t'(record_rdata.interval);
-          due_q <= record_rdata.view.t2 + LOOK_BACK_NS;
-          last_entry_q <= (record_rdata.index == (gate_entry.count - 1'b1));
-          state_q <= ST_DECIDE;
-        end
-
-        ST_DECIDE: begin
-          new_q <= gate_entry;
-          integrate_q <= integrate;
-          advance_q <= advance;
-          prefetch_q <= prefetch;
-          fetch_q <= (integrate && has_list_cur) || (advance && rec_q.run);
-          next_q <= next_record;
-          state_q <= ST_WRITE;
-        end
-
-        ST_WRITE: begin
-          first_fetch_q <= prefetch_q && has_list_new;
-          first_gate_q <= gate_q;
-          gate_q <= gate_q + 1'b1;
-          state_q <= ST_READ;
-        end
-
-        // restart after a time step, one gate after the other
-        ST_STEP_READ: begin
-          state_q <= ST_STEP_PARAMS;
-        end
-
-        ST_STEP_PARAMS: begin
-          rec_q <= record_rdata;
-          cur_q <= gate_entry;
-          step_back_q <= (restart_time_q < record_rdata.base);
-          step_distance_q <= (restart_time_q < record_rdata.base) ?
-              record_rdata.base - restart_time_q : restart_time_q - record_rdata.base;
-          if (step_skip) begin
-            gate_q  <= gate_q + 1'b1;
-            state_q <= step_last ? ST_READ : ST_STEP_READ;
-          end else begin
-            div_rem_q <= '0;
-            div_count_q <= '0;
-            state_q <= ST_STEP_DIVIDE;
-          end
-        end
-
-        ST_STEP_DIVIDE: begin
-          if (div_count_q == DIV_W'(DIV_STEPS)) begin
-            state_q <= ST_STEP_FETCH;
-          end else begin
-            div_count_q <= div_count_q + 1'b1;
-          end
-          if (div_count_q == '0) begin
-            div_num_q <= step_distance_q;
-          end else begin
-            div_num_q <= div_num_q << 1;
-            div_rem_q <= remainder_step(div_rem_q, div_num_q[TIME_W-1], cur_q.cycle_time);
-          end
-        end
-
-        ST_STEP_FETCH: begin
-          next_q <= rec_q;
-          next_q.run <= 1'b1;
-          next_q.index <= '0;
-          next_q.cycle_start <= restart_boundary;
-          next_q.view <= '{
-              s0: state_at(rec_q.view, frozen_time_q),
-              t1: restart_time_q,
-              s1: state_at(rec_q.view, frozen_time_q),
-              t2: restart_boundary,
-              s2: '0
-          };
-          fetch_q <= 1'b1;
-          state_q <= ST_STEP_WRITE;
-        end
-
-        ST_STEP_WRITE: begin
-          gate_q  <= gate_q + 1'b1;
-          state_q <= step_last ? ST_READ : ST_STEP_READ;
-        end
-
-        default: state_q <= ST_READ;
-      endcase
-
-      // a new step starts the restart over
-      if (time_step_i && (state_q != ST_INIT) && (state_q != ST_WAIT)) begin
-        gate_q  <= '0;
-        state_q <= ST_STEP_READ;
-      end
-    end
-  end
-
-
-  // gates without a running list have nothing to restart
-  assign step_skip = !record_rdata.run || switch_q[gate_q];
-  assign step_last = (gate_q == gate_t'(NUM_GATES - 1))
-                   && ((state_q == ST_STEP_WRITE) || ((state_q == ST_STEP_PARAMS) && step_skip));
-
-  always_comb begin
-    if (step_back_q) begin
-      restart_boundary = restart_time_q + time_t'(div_rem_q);
-    end else if (div_rem_q == '0) begin
-      restart_boundary = restart_time_q;
-    end else begin
-      restart_boundary = restart_time_q + time_t'(cur_q.cycle_time) - time_t'(div_rem_q);
-    end
   end
 
   // commit, step and per-gate flags
@@ -614,29 +265,25 @@ module ct_stream_gates
         switch_q <= '0;
       end
 
-      if ((state_q == ST_WRITE) && integrate_q) begin
-        switch_q[gate_q] <= 1'b0;
+      if (integrated) begin
+        switch_q[gate] <= 1'b0;
       end
-      if ((state_q == ST_WRITE) && prefetch_q && !has_list_new) begin
-        first_q[gate_q] <= new_q.state;
-        first_ready_q[gate_q] <= 1'b1;
-      end
-      if (first_fetch_q) begin
-        first_q[first_gate_q] <= list_entry.state;
-        first_ready_q[first_gate_q] <= 1'b1;
+      if (first_valid) begin
+        first_q[first_gate] <= first_state;
+        first_ready_q[first_gate] <= 1'b1;
       end
 
-      if (view_write && (state_q != ST_INIT)) begin
-        where_q[gate_q] <= write_bank;
+      if (view_write && !view_init) begin
+        where_q[gate] <= write_bank;
       end
 
-      if ((state_q == ST_STEP_WRITE) || ((state_q == ST_STEP_PARAMS) && step_skip)) begin
-        restarted_q[gate_q] <= 1'b1;
+      if (restarted) begin
+        restarted_q[gate] <= 1'b1;
       end
       if (step_last) begin
         frozen_q <= 1'b0;
       end
-      if (time_step_i && (state_q != ST_INIT) && (state_q != ST_WAIT)) begin
+      if (time_step_i && engine_ready) begin
         restarted_q <= '0;
         frozen_q <= 1'b1;
         if (!frozen_q) begin
@@ -677,18 +324,17 @@ module ct_stream_gates
     end
   end
 
-  assign q_state = q_switch_q ? q_first_q : state_at(view_rdata[q_bank_q], q_time_q);
+  assign q_state = q_switch_q ? q_first_q : gate_state_at(view_rdata[q_bank_q], q_time_q);
 
-  assign init_done_o = (state_q != ST_INIT) && (state_q != ST_WAIT);
+  assign init_done_o = engine_ready;
 
-  // the engine has no bubble to ask for, so a table command waits for a cycle it leaves free;
-  // the extension is used only through stretch_end_q
+  // the engine has no bubble to ask for, so a table command waits for a cycle it leaves free
   logic unused;
-  assign unused = ^{gate_starve, list_starve, cur_q.cycle_ext, new_q.cycle_ext};
+  assign unused = ^{gate_starve, list_starve};
 
   `CT_ASSERT(a_no_query_in_init, query_valid_i |-> init_done_o)
-  `CT_ASSERT(a_one_view_write, !(view_we[0] && view_we[1]) || (state_q == ST_INIT))
-  `CT_ASSERT(a_view_write_served, (view_write && (state_q != ST_INIT)) |-> (view_we != '0))
+  `CT_ASSERT(a_one_view_write, !(view_we[0] && view_we[1]) || view_init)
+  `CT_ASSERT(a_view_write_served, (view_write && !view_init) |-> (view_we != '0))
   `CT_ASSERT(
       a_first_ready_at_eff,
       (switch_q != '0) && pending_q && (now_i >= commit_eff_i) |-> ((switch_q & ~first_ready_q) == '0))

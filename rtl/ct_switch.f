@@ -12,6 +12,7 @@ rtl/ct_lkp_bank_table.sv
 rtl/ct_sid_table.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv
+rtl/ct_stream_gate_engine.sv
 rtl/ct_stream_gates.sv
 rtl/ct_meter.sv
 rtl/ct_psfp.sv
