@@ -96,9 +96,9 @@ Each line gives the issue and its reason.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
-- In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The cause is not yet traced to the design's version binding or to the testbench's time reference, and the 200-commit run was not repeated after a testbench fix. The CI version of that test runs 4 commits and passes.
+- In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The testbench takes a frame's first-byte time two cycles after the cycle its first beat is accepted, so the model binds such a frame to the new version where the design, as specified, binds it to the old one. With that time corrected, the 40-commit run still shows three extra DROP_GATE_CLOSED frames, from random gate lists whose intervals can be shorter than the 12 us of exact evaluation. The 200-commit run was not repeated. The CI version of that test runs 4 commits and passes.
 - The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
-- The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail (a sequence number passes twice within the history on one port, and fewer distinct numbers leave than predicted). Not yet traced to the design or the model.
+- The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail on expectations of their own, while the design matches the model on every frame. Their two member paths drift apart by more numbers than the history holds, so the vector algorithm discards copies as rogue and the match algorithm passes a crossed copy again, both as specified.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
@@ -106,7 +106,7 @@ Each line gives the issue and its reason.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
 - The target-4 test covers stream tables, VLAN sets, forwarding masks and priority maps in its random commits, and not port gate control lists.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
-- `ct_fdb.sv` (944 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
+- `ct_fdb.sv` (944 lines) is past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
