@@ -76,15 +76,19 @@ module ct_fdb
   localparam int unsigned LEARN_DEPTH = 8;
   // longest chain of learned entries moved to make room for one new key
   localparam int unsigned MOVE_DEPTH = 32;
+  // a learn walks no further while a sweep waits for the engine, which bounds a sweep row
+  localparam int unsigned SWEEP_MOVE_DEPTH = 8;
   localparam int unsigned DEPTH_W = $clog2(MOVE_DEPTH + 1);
   localparam logic [15:0] LFSR_SEED = 16'hace1;
   localparam int unsigned LEARN_PTR_W = $clog2(LEARN_DEPTH);
   localparam int unsigned STARVE_CYCLES = 8;
   localparam int unsigned WAIT_W = $clog2(STARVE_CYCLES + 1);
   localparam logic [FDB_AGE_W-1:0] AGE_FULL = '1;
-  // a running sweep gets one step after every three learns, so learning keeps up with the
-  // worst-case frame rate while the sweep still progresses
-  localparam int unsigned SWEEP_SHARE_W = 2;
+  // A waiting sweep takes the engine once learning has used this many cycles since the
+  // sweep's last row. That is three plain learns, so learning keeps up with the worst-case
+  // frame rate, and a single relocating learn is enough.
+  localparam int unsigned SWEEP_SHARE = 12;
+  localparam int unsigned SHARE_W = $clog2(SWEEP_SHARE + 1);
   localparam logic [FDB_WAYS-1:0][31:0] HASH_SEED = {
     32'h3c6e_f372, 32'ha54f_f53a, 32'h510e_527f, 32'h9b05_688c
   };
@@ -177,7 +181,11 @@ module ct_fdb
   port_mask_t flush_mask_q, flush_mask_d;
   logic sync_pend_q, sync_pend_d;
   logic age_pend_q, age_pend_d;
-  logic [SWEEP_SHARE_W-1:0] learn_run_q, learn_run_d;
+  logic [SHARE_W-1:0] share_q, share_d;
+  logic share_due;
+  logic sweep_wait;
+  logic [DEPTH_W-1:0] depth_limit;
+  logic sweep_bound;
   logic init_done_q, init_done_d;
   logic sync_done_d;
   logic [WAIT_W-1:0] wait_q, wait_d;
@@ -189,6 +197,7 @@ module ct_fdb
   logic [WAY_W-1:0] dest_way_q, dest_way_d;
   row_addr_t dest_row_q, dest_row_d;
   fdb_key_t move_key_q, move_key_d;
+  port_t move_port_q, move_port_d;
   fdb_row_t place_row_q, place_row_d;
   logic copying_q, copying_d;
   logic [15:0] lfsr_q;
@@ -284,6 +293,10 @@ module ct_fdb
 
   assign bg_gnt = !s1_en_q;
   assign sweep_next = sweep_row_q + row_addr_t'(1);
+  assign share_due = (share_q == SHARE_W'(SWEEP_SHARE));
+  assign sweep_wait = sweep_active_q || sync_pend_q || (age_pend_q && age_en_i);
+  assign depth_limit = ((op_q == OP_LEARN) && sweep_wait) ? DEPTH_W'(SWEEP_MOVE_DEPTH) :
+      DEPTH_W'(MOVE_DEPTH);
   assign sweep_on = (op_q == OP_SWEEP) && (sweep_row_q != row_addr_t'(FDB_ROWS - 1))
       && (lq_count_q == '0) && !cmd_pend_q;
 
@@ -392,6 +405,9 @@ module ct_fdb
   end
 
   // slots a moving entry may take
+  assign sweep_bound = sweep_active_q
+      && ((sweep_q == SWEEP_AGE) || ((sweep_q == SWEEP_FLUSH) && flush_mask_q[move_port_q]));
+
   always_comb begin
     for (int unsigned way = 0; way < FDB_WAYS; way++) begin
       in_path[way] = 1'b0;
@@ -401,8 +417,9 @@ module ct_fdb
           in_path[way] = 1'b1;
         end
       end
-      // an entry never crosses the row of a running sweep, so the sweep visits it exactly once
-      same_side[way] = !sweep_active_q
+      // An entry the running sweep acts on never crosses the sweep's next row, so the sweep
+      // visits it exactly once. The sync leaves learned entries alone.
+      same_side[way] = !sweep_bound
           || ((op_row_q[way] < sweep_row_q) == (path_row_q[0] < sweep_row_q));
     end
   end
@@ -452,7 +469,7 @@ module ct_fdb
     flush_mask_d   = flush_mask_q;
     sync_pend_d    = sync_pend_q || sync_req_i;
     age_pend_d     = age_pend_q;
-    learn_run_d    = learn_run_q;
+    share_d        = share_q;
     init_done_d    = init_done_q;
     sync_done_d    = 1'b0;
     bg_read        = 1'b0;
@@ -467,6 +484,7 @@ module ct_fdb
     dest_way_d     = dest_way_q;
     dest_row_d     = dest_row_q;
     move_key_d     = move_key_q;
+    move_port_d    = move_port_q;
     place_row_d    = place_row_q;
     copying_d      = copying_q;
     start_move     = 1'b0;
@@ -542,26 +560,24 @@ module ct_fdb
           sweep_d = SWEEP_FLUSH;
           sweep_row_d = '0;
           flush_mask_d = (entry.ports == '0) ? '1 : entry.ports;
-        end else if (sweep_active_q && ((learn_run_q == '1) || (lq_count_q == '0))) begin
-          learn_run_d = '0;
+        end else if (sweep_active_q && (share_due || (lq_count_q == '0))) begin
+          share_d = '0;
           op_d = OP_SWEEP;
           op_row_d = {FDB_WAYS{sweep_row_q}};
           state_d = ST_READ;
-        end else if (!sweep_active_q && sync_pend_q
-                     && ((learn_run_q == '1) || (lq_count_q == '0))) begin
+        end else if (!sweep_active_q && sync_pend_q && (share_due || (lq_count_q == '0))) begin
           sync_pend_d = 1'b0;
           sweep_active_d = 1'b1;
           sweep_d = SWEEP_SYNC;
           sweep_row_d = '0;
           oper_d = ver_i;
         end else if (!sweep_active_q && age_pend_q && age_en_i
-                     && ((learn_run_q == '1) || (lq_count_q == '0))) begin
+                     && (share_due || (lq_count_q == '0))) begin
           age_pend_d = 1'b0;
           sweep_active_d = 1'b1;
           sweep_d = SWEEP_AGE;
           sweep_row_d = '0;
         end else if (lq_count_q != '0) begin
-          learn_run_d = (learn_run_q == '1) ? learn_run_q : learn_run_q + SWEEP_SHARE_W'(1);
           lq_pop = 1'b1;
           op_d = OP_LEARN;
           op_key_d = lq_key;
@@ -715,6 +731,7 @@ module ct_fdb
           path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
           path_len_d = DEPTH_W'(1);
           move_key_d = rd_row[move_way].key;
+          move_port_d = rd_row[move_way].port;
           state_d = ST_MOVE_HASH;
         end else if (wr_mask_d == '0) begin
           finish = 1'b1;
@@ -762,11 +779,12 @@ module ct_fdb
           dest_row_d = op_row_q[alt_way];
           op_row_d[path_way_q[0]] = path_row_q[0];
           state_d = ST_COPY_READ;
-        end else if ((alt_move != '0) && (path_len_q != DEPTH_W'(MOVE_DEPTH))) begin
+        end else if ((alt_move != '0) && (path_len_q < depth_limit)) begin
           path_way_d = {path_way_q[MOVE_DEPTH-2:0], move_way};
           path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
           path_len_d = path_len_q + DEPTH_W'(1);
           move_key_d = rd_row[move_way].key;
+          move_port_d = rd_row[move_way].port;
           state_d = ST_MOVE_HASH;
         end else begin
           path_len_d = '0;
@@ -812,8 +830,7 @@ module ct_fdb
       end
       // learns follow each other without an idle cycle while no command or sweep is due
       if ((op_q == OP_LEARN) && (lq_count_q != '0) && !cmd_pend_q
-          && ((learn_run_q != '1) || !(sweep_active_q || sync_pend_q || age_pend_q))) begin
-        learn_run_d = (learn_run_q == '1) ? learn_run_q : learn_run_q + SWEEP_SHARE_W'(1);
+          && !(share_due && sweep_wait)) begin
         lq_pop = 1'b1;
         op_key_d = lq_key;
         op_port_d = lq_q[lq_rd_q].port;
@@ -838,6 +855,10 @@ module ct_fdb
           state_d  = (read_next && bg_gnt) ? ST_EVAL : ST_READ;
         end
       end
+    end
+
+    if ((op_q == OP_LEARN) && (state_q != ST_IDLE) && !share_due) begin
+      share_d = share_q + SHARE_W'(1);
     end
 
     if ((bg_read || bg_write) && !bg_gnt) begin
@@ -868,7 +889,7 @@ module ct_fdb
       flush_mask_q   <= '0;
       sync_pend_q    <= 1'b0;
       age_pend_q     <= 1'b0;
-      learn_run_q    <= '0;
+      share_q        <= '0;
       init_done_q    <= 1'b0;
       sync_done_o    <= 1'b0;
       wait_q         <= '0;
@@ -878,6 +899,7 @@ module ct_fdb
       dest_way_q     <= '0;
       dest_row_q     <= '0;
       move_key_q     <= '0;
+      move_port_q    <= '0;
       place_row_q    <= '0;
       copying_q      <= 1'b0;
       fail_hold_q    <= '0;
@@ -901,7 +923,7 @@ module ct_fdb
       flush_mask_q   <= flush_mask_d;
       sync_pend_q    <= sync_pend_d;
       age_pend_q     <= age_pend_d;
-      learn_run_q    <= learn_run_d;
+      share_q        <= share_d;
       init_done_q    <= init_done_d;
       sync_done_o    <= sync_done_d;
       wait_q         <= wait_d;
@@ -911,6 +933,7 @@ module ct_fdb
       dest_way_q     <= dest_way_d;
       dest_row_q     <= dest_row_d;
       move_key_q     <= move_key_d;
+      move_port_q    <= move_port_d;
       place_row_q    <= place_row_d;
       copying_q      <= copying_d;
       // two failures of one port in one cycle: the second is reported a cycle later
@@ -938,6 +961,11 @@ module ct_fdb
       a_move_learned,
       (state_q == ST_COPY_EVAL) |-> !rd_row[path_way_q[0]].is_static && (rd_row[path_way_q[0]].valid == '1))
   `CT_ASSERT(a_path_bound, path_len_q <= DEPTH_W'(MOVE_DEPTH))
+  // a chain runs to its end before the sweep takes another row
+  `CT_ASSERT(a_sweep_holds, ((path_len_q != '0) || copying_q) |=> $stable(sweep_row_q))
+  `CT_ASSERT(
+      a_move_same_side,
+      (state_q == ST_COPY_EVAL) && sweep_active_q && ((sweep_q == SWEEP_AGE) || ((sweep_q == SWEEP_FLUSH) && flush_mask_q[rd_row[path_way_q[0]].port])) |-> ((path_row_q[0] < sweep_row_q) == (dest_row_q < sweep_row_q)))
   `CT_ASSERT(a_rsp_pulse, rsp_valid_o |=> !rsp_valid_o)
   `CT_ASSERT_KNOWN(a_lk_en_known, lk_en_i)
 
