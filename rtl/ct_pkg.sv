@@ -270,6 +270,22 @@ package ct_pkg;
   } fdb_entry_t;
 
   typedef struct packed {
+    vid_t vid;
+    mac_t mac;
+  } fdb_key_t;
+
+  // forwarding database slot. valid and ports are indexed by bank. Static entries use ports,
+  // learned ones port and age.
+  typedef struct packed {
+    logic [1:0]                valid;
+    logic                      is_static;
+    port_t                     port;
+    logic [FDB_AGE_W-1:0]      age;
+    logic [1:0][NUM_PORTS-1:0] ports;
+    fdb_key_t                  key;
+  } fdb_row_t;
+
+  typedef struct packed {
     port_mask_t untagged;
     port_mask_t member;
   } vlan_entry_t;

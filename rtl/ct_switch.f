@@ -10,6 +10,7 @@ rtl/ct_rx_port.sv
 rtl/ct_lkp_hash.sv
 rtl/ct_lkp_bank_table.sv
 rtl/ct_sid_table.sv
+rtl/ct_fdb_engine.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv
 rtl/ct_stream_gates.sv

@@ -768,8 +768,8 @@ task automatic learn_one(input mac_t mac, input vid_t vid, input port_t port, ou
       failed = 1'b1;
       if (learn_fail != port_bit_of(port)) fail("learn failure on the wrong port");
     end
-  end while ((guard < 3) || ((u_dut.u_fdb.lq_count_q != '0) || ((u_dut.u_fdb.op_q == FDB_OP_LEARN)
-             && (u_dut.u_fdb.state_q != FDB_ST_IDLE))) && (guard < 4000));
+  end while ((guard < 3) || ((u_dut.u_fdb.lq_count_q != '0) || ((u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)
+             && (u_dut.u_fdb.u_engine.state_q != FDB_ST_IDLE))) && (guard < 4000));
   if (guard >= 4000) fail("learning engine did not go idle");
   if (guard > learn_cycles_max) learn_cycles_max = guard;
   repeat (2) begin
@@ -817,12 +817,12 @@ int unsigned fdb_moves = 0;
 int unsigned fdb_move_lookups = 0;
 int unsigned fdb_path_max = 0;
 always @(posedge clk) begin
-  if (u_dut.u_fdb.state_q == FDB_ST_COPY_EVAL) fdb_moves++;
-  if (u_dut.u_fdb.s1_en_q && ((u_dut.u_fdb.state_q == FDB_ST_COPY_READ)
-      || (u_dut.u_fdb.state_q == FDB_ST_COPY_EVAL) || u_dut.u_fdb.copying_q)) begin
+  if (u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) fdb_moves++;
+  if (u_dut.u_fdb.s1_en_q && ((u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_READ)
+      || (u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) || u_dut.u_fdb.u_engine.copying_q)) begin
     fdb_move_lookups++;
   end
-  if (int'(u_dut.u_fdb.path_len_q) > fdb_path_max) fdb_path_max = int'(u_dut.u_fdb.path_len_q);
+  if (int'(u_dut.u_fdb.u_engine.path_len_q) > fdb_path_max) fdb_path_max = int'(u_dut.u_fdb.u_engine.path_len_q);
 end
 
 // every known address is still held, on its port and with an age in [age_min, age_max]
@@ -910,13 +910,13 @@ task automatic test_learn_sweep();
   now_step = 3;
   glob_cfg.age_period = 32'd1;
   glob_cfg.age_en = 1'b1;
-  while (!u_dut.u_fdb.sweep_active_q) @(posedge clk);
+  while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
   glob_cfg.age_en = 1'b0;
-  for (int i = 0; (i < SWEEP_LEARNS) && u_dut.u_fdb.sweep_active_q; i++) begin
+  for (int i = 0; (i < SWEEP_LEARNS) && u_dut.u_fdb.u_engine.sweep_active_q; i++) begin
     learn_one({8'h02, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
               failed);
   end
-  while (u_dut.u_fdb.sweep_active_q) @(posedge clk);
+  while (u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
   $display("aging sweep: %0d moves while it ran", fdb_moves - moves_before);
   if (fdb_moves == moves_before) fail("no relocation during the aging sweep");
   check_known(2, 2, 0, old_count);
@@ -930,8 +930,8 @@ task automatic test_learn_sweep();
   fork
     command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
     begin
-      while (!u_dut.u_fdb.sweep_active_q) @(posedge clk);
-      while (u_dut.u_fdb.sweep_active_q) begin
+      while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+      while (u_dut.u_fdb.u_engine.sweep_active_q) begin
         learn_one({8'h02, 40'({$urandom, $urandom})}, vid_t'($urandom),
                   port_t'($urandom_range(6)), failed);
       end
