@@ -6,6 +6,7 @@ module tb_lkp;
   localparam int unsigned SID_KEY_W = $bits(sid_key_t);
   localparam int unsigned FDB_KEY_W = 60;
   localparam int unsigned CMD_TIMEOUT = 20000;
+  localparam int unsigned SYNC_TIMEOUT = 100000;
   localparam int unsigned IDLE_LATENCY = 8;
 
   // hash seeds of the ways, as specified
@@ -438,6 +439,9 @@ module tb_lkp;
 
   // table commands
   int unsigned cmd_latency_max = 0;
+  // raised by tests that wait on a sweep under load
+  int unsigned cmd_timeout = CMD_TIMEOUT;
+  int unsigned sync_timeout = SYNC_TIMEOUT;
 
   task automatic command(input tbl_id_e tbl, input tbl_op_e op, input logic view,
                          input int unsigned index, input tbl_data_t data, output tbl_rsp_t rsp);
@@ -452,7 +456,7 @@ module tb_lkp;
     do begin
       @(posedge clk);
       waited++;
-      if (waited > CMD_TIMEOUT) begin
+      if (waited > cmd_timeout) begin
         fail($sformatf("command %s %s got no response", tbl.name(), op.name()));
         rsp = '0;
         return;
@@ -548,7 +552,7 @@ module tb_lkp;
     do begin
       @(posedge clk);
       guard++;
-    end while (!sync_done && (guard < 100000));
+    end while (!sync_done && (guard < sync_timeout));
     if (!sync_done) fail("sync did not finish");
     if (guard > sync_cycles_max) sync_cycles_max = guard;
     foreach (sid_model[name]) begin
@@ -643,12 +647,16 @@ module tb_lkp;
     test_basic();
     test_sid_bank();
     test_fdb();
+    test_insert_delete();
     test_aging();
     test_aging_disabled();
     test_traffic();
     test_stress();
     test_capacity();
     test_learn_full();
+    test_flush_chain();
+    test_age_chain();
+    test_sweep_flood();
     test_learn_sweep();
 
     check_gates();

@@ -406,6 +406,55 @@ task automatic test_fdb();
   command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, '0), rsp);
 endtask
 
+// INSERT then DELETE before a commit: a new key leaves its slot free for learning, and a
+// learned key made static stays static in the operational view until the next commit
+task automatic test_insert_delete();
+  tbl_rsp_t rsp;
+  int age;
+  int copies;
+  int unsigned slot;
+  mac_t mac_new = 48'h0010_2030_4060;
+  mac_t mac_learned = 48'h0010_2030_4061;
+  vid_t vid = 12'd7;
+
+  $display("test_insert_delete");
+  fdb_insert(mac_new, vid, 8'h11);
+  command(TBL_FDB, TOP_LOOKUP, 1'b0, 0, fdb_data(mac_new, vid, '0), rsp);
+  expect_status("FDB lookup of an inserted key", rsp, TST_OK);
+  slot = rsp.index;
+  command(TBL_FDB, TOP_DELETE, 1'b0, 0, fdb_data(mac_new, vid, '0), rsp);
+  expect_status("FDB delete of an inserted key", rsp, TST_OK);
+  fdb_model.delete(fdb_name(mac_new, vid));
+  for (int view = 0; view < 2; view++) begin
+    command(TBL_FDB, TOP_READ, view[0], slot, '0, rsp);
+    if (rsp.data[TBL_DATA_W-1]) fail("slot of an inserted and deleted key still valid");
+  end
+  do_learn(5, mac_new, vid);
+  repeat (20) @(posedge clk);
+  fdb_check(mac_new, vid, age);
+  fdb_count_copies(mac_new, vid, copies);
+  if ((age != 3) || (copies != 1)) fail("inserted and deleted key not learned once");
+
+  do_learn(2, mac_learned, vid);
+  repeat (20) @(posedge clk);
+  fdb_insert(mac_learned, vid, 8'h30);
+  command(TBL_FDB, TOP_DELETE, 1'b0, 0, fdb_data(mac_learned, vid, '0), rsp);
+  expect_status("FDB delete of a converted key", rsp, TST_OK);
+  fdb_model[fdb_name(mac_learned, vid)].valid[!ver] = 1'b0;
+  do_learn(4, mac_learned, vid);
+  repeat (20) @(posedge clk);
+  fdb_check(mac_learned, vid, age);
+  flip();
+  sync();
+  fdb_model.delete(fdb_name(mac_learned, vid));
+  fdb_check(mac_learned, vid, age);
+  do_learn(4, mac_learned, vid);
+  repeat (20) @(posedge clk);
+  fdb_check(mac_learned, vid, age);
+  fdb_count_copies(mac_learned, vid, copies);
+  if (copies != 1) fail($sformatf("relearned key has %0d entries", copies));
+endtask
+
 task automatic test_aging();
   int age;
   int last_age;
@@ -812,6 +861,26 @@ always @(posedge clk) begin
   end
 end
 
+// frames of unknown addresses at full rate while learning floods the table
+logic flood_traffic = 1'b0;
+always @(posedge clk) begin
+  if (flood_traffic) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (frame_q[port].size() < 2) begin
+        lkp_req_t frame;
+        frame = '0;
+        frame.ver = ver;
+        frame.first_time = time_t'({$urandom, $urandom});
+        frame.da = {8'h0f, 40'({$urandom, $urandom})};
+        frame.sa = {8'h0f, 40'({$urandom, $urandom})};
+        frame.vid = vid_t'($urandom);
+        frame.tag_seen = 1'b1;
+        send_frame(port_t'(port), frame);
+      end
+    end
+  end
+end
+
 // relocation activity, seen from the engine
 int unsigned fdb_moves = 0;
 int unsigned fdb_move_lookups = 0;
@@ -837,7 +906,8 @@ task automatic check_known(input int age_min, input int age_max, input int first
 endtask
 
 task automatic test_learn_full();
-  localparam int unsigned TARGET = FDB_ENTRIES * 85 / 100;
+  // 85% of the slots, rounded up
+  localparam int unsigned TARGET = (FDB_ENTRIES * 85 + 99) / 100;
   mac_t mac;
   vid_t vid;
   port_t port;
@@ -882,6 +952,264 @@ task automatic test_learn_full();
 
   // nothing was lost on the way
   check_known(3, 3, 0, known_mac.size());
+endtask
+
+localparam int unsigned FDB_SWEEP_AGE = 1;
+localparam int unsigned FDB_SWEEP_FLUSH = 2;
+// Bound on a sweep from when it falls due to its end, with every RAM access waiting the most
+// for lookups: one learn with a full chain in progress, then for each of the 2,048 rows the row
+// itself, 9 cycles of learning, one learn with a chain of at most 8 entries and 5 idle cycles.
+localparam int unsigned SWEEP_BOUND = 1078 + 1 + 8 + 286 + 1 + 2048 * (22 + 9 + 285 + 4);
+localparam int unsigned IDLE_SWEEP_BOUND = 2 + 3 * 2048;
+
+// moves of an entry that the running sweep acts on: any learned entry for aging, an entry of a
+// flushed port for FLUSH
+int unsigned bound_moves = 0;
+always @(posedge clk) begin
+  if ((u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) && u_dut.u_fdb.u_engine.sweep_active_q) begin
+    if ((u_dut.u_fdb.u_engine.sweep_q == FDB_SWEEP_AGE) || ((u_dut.u_fdb.u_engine.sweep_q == FDB_SWEEP_FLUSH)
+        && u_dut.u_fdb.u_engine.flush_mask_q[u_dut.u_fdb.u_engine.rd_row[u_dut.u_fdb.u_engine.path_way_q[0]].port])) begin
+      bound_moves++;
+    end
+  end
+end
+
+// a refresh of a known address, waited for like a learn
+task automatic refresh_known(input int index);
+  int unsigned guard = 0;
+  learn_valid <= 1'b1;
+  learn <= '{refresh: 1'b1, port: known_port[index], vid: known_vid[index], sa: known_mac[index]};
+  @(posedge clk);
+  learn_valid <= 1'b0;
+  do begin
+    @(posedge clk);
+    guard++;
+    if (learn_fail != '0) fail("a refresh failed");
+  end while ((guard < 3) || ((u_dut.u_fdb.lq_count_q != '0) || ((u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)
+             && (u_dut.u_fdb.u_engine.state_q != FDB_ST_IDLE))) && (guard < 4000));
+  if (guard >= 4000) fail("learning engine did not go idle");
+endtask
+
+// one aging sweep, timed from when it falls due to its end
+task automatic age_sweep(output int unsigned cycles);
+  longint unsigned due;
+  now_step = 3;
+  glob_cfg.age_period = 32'd10;
+  glob_cfg.age_en = 1'b1;
+  while (!u_dut.u_fdb.u_engine.age_pend_q) @(posedge clk);
+  due = cycle;
+  while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+  glob_cfg.age_en = 1'b0;
+  while (u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+  cycles = int'(cycle - due);
+endtask
+
+// reads every slot: each learned entry must be a model entry on its own port, the count must
+// match the model, and no learned entry may be on a port of avoid_ports
+task automatic scan_learned(input port_mask_t avoid_ports);
+  tbl_rsp_t rsp;
+  fdb_entry_t entry;
+  int unsigned found = 0;
+  int unsigned expected = 0;
+  string name;
+  foreach (fdb_model[key]) begin
+    if ((fdb_model[key].valid != '0) && !fdb_model[key].is_static) expected++;
+  end
+  for (int unsigned slot = 0; slot < FDB_ENTRIES; slot++) begin
+    command(TBL_FDB, TOP_READ, 1'b1, slot, '0, rsp);
+    entry = fdb_entry_t'(rsp.data[$bits(fdb_entry_t)-1:0]);
+    if (!rsp.data[TBL_DATA_W-1] || entry.is_static) continue;
+    found++;
+    name = fdb_name(entry.mac, entry.vid);
+    if ((entry.ports & avoid_ports) != '0) begin
+      fail($sformatf("slot %0d holds %s on flushed ports %h", slot, name, entry.ports));
+    end else if (!fdb_model.exists(name) || fdb_model[name].is_static
+                 || (entry.ports != port_bit_of(fdb_model[name].port))) begin
+      fail($sformatf("slot %0d holds %s, not in the model", slot, name));
+    end
+  end
+  if (found != expected) begin
+    fail($sformatf("%0d learned entries in the table, %0d in the model", found, expected));
+  end
+endtask
+
+// keeps only the known addresses that are in the model
+task automatic prune_known();
+  mac_t mac[$];
+  vid_t vid[$];
+  port_t port[$];
+  for (int i = 0; i < known_mac.size(); i++) begin
+    if (fdb_model.exists(fdb_name(known_mac[i], known_vid[i]))) begin
+      mac.push_back(known_mac[i]);
+      vid.push_back(known_vid[i]);
+      port.push_back(known_port[i]);
+    end
+  end
+  known_mac  = mac;
+  known_vid  = vid;
+  known_port = port;
+endtask
+
+// A FLUSH of port 7 on a nearly full table while learns on the other ports move entries,
+// entries of port 7 among them. No entry of port 7 may be left, and every other entry stays.
+task automatic test_flush_chain();
+  tbl_rsp_t rsp;
+  logic failed;
+  int unsigned moves_before = bound_moves;
+  int unsigned learns = 0;
+  logic done = 1'b0;
+
+  $display("test_flush_chain");
+  fork
+    begin
+      command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
+      done = 1'b1;
+    end
+    begin
+      while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+      while (!done) begin
+        learn_one({8'h06, 40'({$urandom, $urandom})}, vid_t'($urandom),
+                  port_t'($urandom_range(6)), failed);
+        learns++;
+      end
+    end
+  join
+  expect_status("FDB flush port 7", rsp, TST_OK);
+  $display("flush chain: %0d learns, %0d moves of port 7 entries while the flush ran", learns,
+           bound_moves - moves_before);
+  if (bound_moves == moves_before) fail("no entry of port 7 moved while the flush ran");
+  foreach (known_mac[i]) begin
+    if (known_port[i] == 3'd7) fdb_model.delete(fdb_name(known_mac[i], known_vid[i]));
+  end
+  for (int i = 0; i < known_mac.size(); i++) begin
+    int age;
+    fdb_check(known_mac[i], known_vid[i], age);
+  end
+  scan_learned(8'h80);
+  prune_known();
+endtask
+
+// The table is filled again and aged to 1. A fifth of the addresses is left alone and the
+// others are refreshed, a sweep brings them to 0 and 2, and the next sweep runs while learns
+// move entries. It must remove exactly the addresses at 0 and take every other one down once.
+task automatic test_age_chain();
+  logic failed = 1'b0;
+  logic refreshed[$];
+  int unsigned old_count;
+  int unsigned moves_before;
+  int unsigned sweep_cycles;
+  int unsigned learns = 0;
+  int unsigned learn_failures = 0;
+  logic done = 1'b0;
+  int age;
+
+  $display("test_age_chain");
+  while (!failed) begin
+    learn_one({8'h08, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+              failed);
+  end
+  old_count = known_mac.size();
+  // with nothing else to do, a sweep takes 3 cycles for every row it writes
+  for (int sweep = 0; sweep < 2; sweep++) begin
+    age_sweep(sweep_cycles);
+    $display("age chain: idle sweep of %0d entries took %0d cycles", old_count, sweep_cycles);
+    if (sweep_cycles > IDLE_SWEEP_BOUND) fail($sformatf("idle sweep took %0d cycles", sweep_cycles));
+  end
+  for (int i = 0; i < old_count; i++) begin
+    refreshed.push_back($urandom_range(4) != 0);
+    if (refreshed[i]) refresh_known(i);
+  end
+  age_sweep(sweep_cycles);
+
+  moves_before = bound_moves;
+  fork
+    begin
+      age_sweep(sweep_cycles);
+      done = 1'b1;
+    end
+    begin
+      while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+      while (!done) begin
+        learn_one({8'h0a, 40'({$urandom, $urandom})}, vid_t'($urandom),
+                  port_t'($urandom_range(6)), failed);
+        learns++;
+        if (failed) learn_failures++;
+      end
+    end
+  join
+  $display("age chain: %0d learns (%0d failed), %0d moves while the sweep ran", learns,
+           learn_failures, bound_moves - moves_before);
+  if (bound_moves == moves_before) fail("no entry moved while the aging sweep ran");
+  for (int i = 0; i < old_count; i++) begin
+    if (!refreshed[i]) fdb_model.delete(fdb_name(known_mac[i], known_vid[i]));
+  end
+  for (int i = 0; i < old_count; i++) begin
+    fdb_check(known_mac[i], known_vid[i], age);
+    if (refreshed[i] && (age != 1)) fail($sformatf("refreshed address %0d has age %0d", i, age));
+  end
+  check_known(2, 3, old_count, known_mac.size());
+  scan_learned('0);
+  prune_known();
+endtask
+
+// With the table full, a new address is offered every cycle while lookups run at full rate.
+// An aging sweep, the sync and a FLUSH must each end within the sweep bound.
+task automatic test_sweep_flood();
+  tbl_rsp_t rsp;
+  logic failed;
+  int unsigned failures = 0;
+  int unsigned flood_failures = 0;
+  int unsigned age_cycles;
+  longint unsigned start;
+  int unsigned flush_cycles;
+  logic done = 1'b0;
+
+  $display("test_sweep_flood");
+  while (failures < 8) begin
+    learn_one({8'h0c, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+              failed);
+    if (failed) failures++;
+  end
+  cmd_timeout = SWEEP_BOUND;
+  sync_timeout = SWEEP_BOUND;
+  sync_cycles_max = 0;
+  gap_max = 0;
+  flood_traffic = 1'b1;
+  fork
+    begin
+      age_sweep(age_cycles);
+      sync();
+      start = cycle;
+      command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
+      flush_cycles = int'(cycle - start);
+      expect_status("FDB flush under a learning flood", rsp, TST_OK);
+      done = 1'b1;
+    end
+    begin
+      while (!done) begin
+        learn_valid <= 1'b1;
+        learn <= '{
+            refresh: 1'b0,
+            port: port_t'($urandom_range(6)),
+            vid: vid_t'($urandom),
+            sa: {8'h0e, 40'({$urandom, $urandom})}
+        };
+        @(posedge clk);
+        if (learn_fail != '0) flood_failures++;
+      end
+      learn_valid <= 1'b0;
+    end
+  join
+  flood_traffic = 1'b0;
+  wait_drained();
+  cmd_timeout  = CMD_TIMEOUT;
+  sync_timeout = SYNC_TIMEOUT;
+  $display("flood: aging sweep %0d, sync %0d, flush %0d cycles (bound %0d), %0d failed learns",
+           age_cycles, sync_cycles_max, flush_cycles, SWEEP_BOUND, flood_failures);
+  if (flood_failures == 0) fail("no learn failed, so the table was not full");
+  if (age_cycles > SWEEP_BOUND) fail($sformatf("aging sweep took %0d cycles", age_cycles));
+  if (sync_cycles_max > SWEEP_BOUND) fail($sformatf("sync took %0d cycles", sync_cycles_max));
+  if (flush_cycles > SWEEP_BOUND) fail($sformatf("flush took %0d cycles", flush_cycles));
 endtask
 
 // relocations during an aging sweep and a flush: every entry is visited exactly once
