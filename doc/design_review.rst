@@ -6,7 +6,10 @@ operations that meet on the same state, full queues, errors, resets and commits 
 mid-operation, and the budgets. Each finding below gives the failing case, its severity,
 the fix now in the design or the specification, and the test or run that covers it.
 Top-level tests are in ``dv/tests`` and unit testbenches in ``dv/unit``. Findings DR-15 to
-DR-19 concern schedules and recovery state across a commit.
+DR-19 concern schedules and recovery state across a commit. Findings DR-24 to DR-34 come
+from a later review of the relocation of learned entries (DR-20), a change made after the
+plan's review, by a reviewer who read only the specification. Unit testbench cases are
+named after the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -208,3 +211,111 @@ DR-19 concern schedules and recovery state across a commit.
        receive ports, every egress stream is written to a pcap, and tshark's decode of
        every header field is compared with the model's prediction.
      - pcap_tshark
+   * - DR-24
+     - high
+     - A FLUSH of port 3 has its next row at 100 when a learn moves a port 3 entry from
+       row 110 to row 105. If the sweep passes row 105 before the move is written, the
+       entry survives the FLUSH, and under aging it misses a sweep. The specification did
+       not say when the sweep's next row is taken, nor which pointer rules when two
+       sweeps are due.
+     - The engine serves one request at a time, so the next row stays fixed while a chain
+       moves and no sweep write meets a chain write. An entry the sweep acts on (every
+       learned entry for aging, an entry of a flushed port for FLUSH) never crosses the
+       next row. One sweep runs at a time, FLUSH first, then the sync, then aging. The
+       specification states this, and two assertions check the first two rules.
+     - ``tb_lkp`` cases ``test_flush_chain`` (no entry of the flushed port left in a read
+       of every slot, every other entry kept) and ``test_age_chain`` (one sweep removes
+       exactly the entries at age 0 and takes every other one down once), seeds 1 to 3
+   * - DR-25
+     - high
+     - With the table full and a new address at the worst-case rate, the learn queue never
+       empties and every request walks up to 32 steps, so the aging sweep and the sync
+       could wait without bound, and the aging bounds had no value.
+     - A sweep that runs or waits takes the engine once learning has used 9 cycles since
+       its last row, and a chain stops at 8 entries while a sweep runs or waits. A sweep
+       ends within 656,734 cycles of falling due. Refreshes that find the queue full are
+       still dropped, as the specification and the known issues say.
+     - ``tb_lkp`` case ``test_sweep_flood``: table full, a new address every cycle and
+       lookups at full rate. On seeds 1 to 3 the aging sweep took 107,841 to 109,569
+       cycles, the sync 120,421 to 120,685 and a FLUSH 122,184 to 122,364
+   * - DR-26
+     - medium
+     - The 64-cycle learn latency fails for a learn that relocates 21 or more entries, no
+       bound was given with relocating requests ahead, and 310 cycles was a measurement
+       written as a limit.
+     - The specification gives the engine time of every request (``22 + 33n`` cycles for
+       a learn that relocates ``n`` entries), a learn latency of at most 8,800 cycles with
+       seven requests ahead, and names the longest learn of ``tb_lkp`` as a measurement.
+     - not covered as a bound. ``tb_lkp`` case ``test_learn_full`` measures the longest
+       single learn (297 to 382 cycles on seeds 1 to 3)
+   * - DR-27
+     - medium
+     - A first failure at 85% cannot be guaranteed for random keys (a model of the search
+       failed below 6,964 entries on 8 of 2,000 seeds), queue-full refusals count in
+       LEARN_FAIL, and the specification said 6,963 entries where DR-20 said 6,964.
+     - The specification guarantees any four keys and states 6,964 entries (85% rounded
+       up, also in the testbench) as the check of ``tb_lkp`` on its seeds, with learns one
+       at a time. It says that queue-full refusals can come earlier at one new address per
+       frame. A separate count of queue-full refusals was not added.
+     - ``tb_lkp`` case ``test_learn_full``, seeds 1 to 3 (first failure at 7,380 to 7,426 entries), and
+       learn_relocation
+   * - DR-28
+     - medium
+     - No entry could move across a running sweep's next row, so relocation mostly fails
+       while a sweep runs, which is every aging period and after every commit.
+     - The rule now binds only the entries a sweep acts on: learned entries during aging,
+       entries of flushed ports during FLUSH, and none during the sync. No parity bit was
+       added, so an aging sweep still costs relocation, and the specification gives the
+       measured rate.
+     - ``tb_lkp`` case ``test_age_chain`` measures it (24% to 25% of the learns made during an aging
+       sweep of a table filled to its first failure failed, seeds 1 to 3). The sync and FLUSH
+       cases are not covered
+   * - DR-29
+     - low
+     - An entry refreshed just before a sweep reaches row 2,040 and then moved to row 3 is
+       removed three periods less about 2,090 cycles after the refresh, below the stated
+       three periods. A sweep slowed by load does the same.
+     - The lower bound is now three periods less one sweep.
+     - not covered
+   * - DR-30
+     - medium
+     - If every visit writes the age of each way, an aging sweep of an 85% full table needs
+       at least 3,789 cycles, above the stated 2,500.
+     - The age is kept in the slot, and a row of all four ways is read in one access and
+       written in one. The specification gives 1 cycle for an unchanged row and 3 for a
+       written one, 2,048 to 6,146 cycles on an idle lookup stage.
+     - ``tb_lkp`` case ``test_age_chain``: two aging sweeps of a full table on an idle
+       stage, each within 6,146 cycles (6,146 measured)
+   * - DR-31
+     - medium
+     - A table command waits until the relocation ends, but nothing said it runs before
+       the next queued learn, so under a learn flood it had no bound.
+     - A command starts after at most the request in progress and one more (2,156 cycles),
+       ahead of the rest of the learn queue and of sweep rows. A FLUSH waits for a running
+       sweep and then has the sweep bound. The design already worked so, and the
+       specification now says it.
+     - ``tb_lkp`` case ``test_sweep_flood`` (a FLUSH within the sweep bound under the
+       flood). Other commands under a flood are not covered
+   * - DR-32
+     - low
+     - Nothing said that refreshes and moves are applied by key. A refresh applied to a
+       slot after a chain put another key there would renew the wrong entry.
+     - The specification states that the engine reads the key's candidates when it takes
+       a learn or refresh from the queue, as the design already did.
+     - ``tb_lkp`` case ``test_age_chain`` (refreshes of entries that earlier relocations
+       moved, each checked by its age after two sweeps)
+   * - DR-33
+     - low
+     - A scan of the table by READ can miss or repeat a key that a learn moves during the
+       scan.
+     - No change to the design. The specification states it and how to scan exactly
+       (learning disabled and the queue drained, or LOOKUP of each key).
+     - not covered
+   * - DR-34
+     - low
+     - Whether a slot is free after INSERT and DELETE of one key before any commit, and
+       whether a learn of that key reuses it, was not said.
+     - The specification states both cases: a new key frees its slot at once and can be
+       learned, and a learned key made static stays static in the operational view until
+       the sync after the next commit.
+     - ``tb_lkp`` case ``test_insert_delete``

@@ -800,36 +800,87 @@ Learning and aging
 A frame that passes the decision teaches the forwarding database when its ingress port has
 learning enabled (PORT_VLAN bit 17) and its source address is unicast. The entry key is
 the source address and classified VID, and its port is the ingress port. A learned entry
-is valid in both views. The learning engine reads the candidate slots again before it
-writes, so one (SA, VID) pair never has two entries. No learning takes place when the
-(SA, VID) key has a static entry in either view. An existing learned entry for another
-port is moved to the ingress port. If all four candidate slots hold other entries and
-relocation (see `Forwarding database`_) finds no room, the learn fails and LEARN_FAIL is
-counted on the ingress port. Learn requests wait in a queue
-of 8, and a request that finds the queue full fails in the same way. A frame whose source
-address is already learned on its ingress port only renews the entry's age. Such a
-refresh can be dropped under load and is never counted in LEARN_FAIL, which counts only
-new or moved addresses that could not be learned.
+is valid in both views. No learning takes place when the (SA, VID) key has a static entry
+in either view. An existing learned entry for another port is moved to the ingress port.
+If all four candidate slots hold other entries and relocation (see `Forwarding
+database`_) finds no room, the learn fails and LEARN_FAIL is counted on the ingress port.
+Learn requests wait in a queue of 8, and a request that finds the queue full fails in the
+same way. A frame whose source address is already learned on its ingress port only renews
+the entry's age. Such a refresh is dropped when it finds the queue full and is never
+counted in LEARN_FAIL, which counts only new or moved addresses that could not be learned.
 
-Aging is enabled by AGE_CTRL bit 0. A learned entry gets age 3 when it is learned, and
-again whenever a passing frame from a port with learning enabled carries its source
-address. Every AGE_PERIOD microseconds of block time, counted from when aging is enabled,
-a sweep visits every entry. A learned entry with age 0 is removed, and any other learned
+Every learn and refresh is applied by key. The engine reads the key's four candidate slots
+when it takes the request from the queue and writes its result before it takes another
+request, so one (SA, VID) pair never has two entries and a refresh renews the key's own
+entry wherever relocation has moved it.
+
+Aging is enabled by AGE_CTRL bit 0. The age is a 2-bit field kept with the entry in its
+slot. A learned entry gets age 3 when it is learned, and again whenever a passing frame
+from a port with learning enabled carries its source address and its refresh is applied.
+Every AGE_PERIOD microseconds of block time, counted from when aging is enabled, an aging
+sweep visits every entry. A learned entry with age 0 is removed, and any other learned
 entry has its age decremented, so an entry that is not refreshed is removed at the fourth
-visit after its last refresh. Static entries do not age. A time step of more than 1 us
-in either direction restarts the current microsecond.
+visit after its last refresh. Static entries do not age. A time step of more than 1 us in
+either direction restarts the current microsecond. Periods that end while the sweep of an
+earlier period has not yet started are served by that one sweep.
 
-A sweep takes about 2,100 cycles (at most 2,500) on an idle lookup stage, and longer
-under lookup and learning load, which take priority. A sweep that falls due while one
-runs starts right after it. An entry that is not refreshed is removed no earlier than
-three periods after its last refresh, and no later than four periods plus one sweep plus
-the learn latency after it.
+The engine serves one request at a time: a learn or refresh with all of its relocation, a
+table command, or one row of a sweep (aging, FLUSH, or the sync after a commit). A sweep
+row reads the four slots of one row and writes them back if any changed. The engine uses
+the RAMs only in cycles without a frame lookup, and every RAM access is served within 10
+cycles. A table command starts after at most the request in progress and one more, ahead
+of the rest of the learn queue and of any sweep row, so it waits at most 2,156 cycles. One
+sweep runs at a time. A FLUSH that arrives while another sweep runs starts when it ends,
+ahead of a waiting sync, which starts ahead of a due aging sweep.
 
-The learn latency is at most 64 cycles while no request ahead in the queue relocates
-entries. A relocation that moves a chain of ``n`` entries takes ``3n + 2`` RAM accesses,
-each in a cycle without a lookup, and every access is served within 10 cycles.
-The longest learn measured in the unit testbench, with lookups at full rate up to the
-first failure, took 310 cycles.
+A sweep that runs or waits to start takes the engine as soon as the learns since its last
+row have used 9 cycles (three learns without relocation), or when the learn queue is
+empty. While a sweep runs or waits, the relocation chain of a learn stops growing at 8
+entries.
+
+.. list-table:: Engine times in cycles
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Request
+     - Idle lookup stage
+     - Bound
+   * - Learn or refresh without relocation
+     - 4
+     - 22
+   * - Learn relocating ``n`` entries
+     - ``4 + 6n``
+     - ``22 + 33n``
+   * - One sweep row
+     - 1 unchanged or 3 written while nothing else waits, 4 otherwise
+     - 22
+   * - Sweep, from falling due to its end
+     - 2,048 to 6,146 without learning
+     - 656,734
+
+The bound of a sweep is the learn in progress when it falls due, with a chain of 32 (1,078
+cycles), up to 296 cycles to start, and 320 cycles for each of its 2,048 rows: the row,
+9 cycles of learning, one learn relocating 8 entries, and 5 idle cycles. It is 2.05 ms
+at 320 MHz. Table commands that run meanwhile, and for a FLUSH or a sync another sweep
+that runs when it is requested, add their own time. An aging sweep writes every row that
+holds a learned entry, so in a full table it takes close to 6,146 cycles on an idle lookup
+stage. A FLUSH and a sync write only the rows they change.
+
+A learn request is applied within the time of the requests ahead of it in the queue and
+its own, plus one sweep row after each of them while a sweep waits, plus any table command
+that runs meanwhile. With seven requests ahead this is at most 8,800 cycles, the learn
+latency bound. With none ahead and no sweep waiting, a learn that relocates ``n`` entries
+is applied within ``22 + 33n`` cycles, which is 1,078 cycles at ``n = 32``. The longest
+learn measured by the lookup unit testbench (``tb_lkp``), with lookups at full rate and
+one learn at a time up to the first failure, took 297 to 382 cycles on its seeds 1 to 3.
+
+An entry that is not refreshed is removed no earlier than three periods less one sweep
+bound after its last applied refresh, because a sweep can reach the entry's row late in
+one period and early in a later one, or relocation can move the entry between the two. It
+is removed no later than four periods plus two sweep bounds plus the learn latency bound
+after it, provided that AGE_PERIOD is longer than two sweep bounds (4.1 ms). A refresh
+that was dropped does not count, so under a flood of new addresses that keeps the queue
+full an entry can age out although its station still sends.
 
 Class and strict priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1550,31 +1601,54 @@ views and its port mask has one bit. A static entry has a port mask per view.
 A new key, learned or inserted, takes the lowest-numbered way whose candidate slot is
 free. When all four hold other keys, the engine makes room by relocation. It picks one
 learned entry among the candidates and looks for a free slot among that entry's other
-candidates. If there is none, it picks one of the learned entries there in turn, and so
-on along a chain of at most 32 entries. The choices among learned entries are
-pseudo-random, a slot is used at most once in a chain, and static entries never move.
-When the chain ends in a free slot, its entries are moved one at a time, the last one
-first, and the new key takes the first slot of the chain. The learn fails, or INSERT ends
-with TST_FULL, only if no such chain is found.
+candidates. If there is none, it picks one of the learned entries there in turn, and so on
+along a chain of at most 32 entries (8 for a learn while a sweep runs or waits, see
+`Learning and aging`_). The choices among learned entries are pseudo-random, a slot is
+used at most once in a chain, and static entries never move. When the chain ends in a free
+slot, its entries are moved one at a time, the last one first, and the new key takes the
+first slot of the chain. The learn fails, or INSERT ends with TST_FULL, only if no such
+chain is found.
 
-A moved entry keeps its port, age and validity. It is written into its new slot before
-its old slot is overwritten, so a key being moved is held for a few cycles in two slots
-with the same contents. A frame lookup in any cycle of a relocation therefore finds every
-resident key with its own result, and a frame to a moving address is never flooded.
-Other learns and table commands wait until the relocation ends, so LOOKUP and READ never
-see a key in two slots. A key's slot can change whenever another key is learned or
-inserted, so software finds a key by LOOKUP rather than by a slot it remembers.
+A moved entry keeps its port, age and validity. It is written into its new slot before its
+old slot is overwritten, so a key being moved is held for a few cycles in two slots with
+the same contents. A frame lookup in any cycle of a relocation therefore finds every
+resident key with its own result, and a frame to a moving address is never flooded. A
+relocation is part of the request that needs it. Other learns, table commands and sweep
+rows wait until it ends, so LOOKUP and READ never see a key in two slots, and a waiting
+table command runs before the rest of the learn queue. A key's slot can change whenever
+another key is learned or inserted, so software finds a key by LOOKUP rather than by a
+slot it remembers.
 
-While a sweep of the table runs (aging, FLUSH or the sync after a commit), an entry moves
-only between two rows that are both below the sweep's next row or both at or above it.
-The sweep therefore visits every entry exactly once, and relocation finds room less often
-while it runs.
+A sweep's next row changes only between requests. It stays fixed while a chain moves, and
+no sweep write falls between the read and the write of a chain. While an aging sweep runs,
+a learned entry moves only between two rows that are both below the sweep's next row or
+both at or above it. While a FLUSH runs, the same holds for a learned entry of a flushed
+port. The sweep therefore visits every entry it acts on exactly once. Other entries, and
+every entry during the sync, move freely, because those sweeps leave them unchanged.
+Relocation finds room less often while an aging sweep runs. In the lookup unit testbench,
+24% to 25% of the learns made during an aging sweep of a table filled to its first failure
+(about 90% of the slots) failed on seeds 1 to 3.
+
+A scan of the table by READ is not atomic. A learn between two READs can move a resident
+key from a slot not yet read to one already read, or the reverse, so the scan can miss a
+key or return it twice. A scan that must be exact is made with learning disabled on every
+port, after the learn queue has drained (8,800 cycles at most), or by LOOKUP of each key.
+
+When a key that had no entry is inserted and then deleted before the next commit, its slot
+is free at once. The slot can then be taken by learning and relocation, and a later learn
+of the key makes a learned entry in its first free candidate, which can be the same slot.
+A key that had a learned entry before the INSERT keeps a static entry that is valid in the
+operational view only, with the learned port as its mask. It is not learned while that
+entry exists, and the sync after the next commit frees the slot.
 
 Any four keys fit, because fewer than four other keys cannot take all four candidate slots
-of a key. Beyond that the capacity depends on the keys. With random addresses and no sweep
-running, learning must reach 6,963 entries (85% of the slots) before its first failure.
-On three seeds of the unit testbench, with lookups at full rate, the first failure came
-at 7,264 to 7,388 entries (88.6% to 90.1%).
+of a key. Beyond that the capacity depends on the keys and is not guaranteed. The lookup
+unit testbench learns random addresses one at a time, each after the previous one has
+ended, with lookups at full rate and no sweep running, and requires the first failure at
+no fewer than 6,964 entries (85% of the slots, rounded up). On its seeds 1 to 3 the first
+failure came at 7,380 to 7,426 entries (90.0% to 90.6%). A request that finds the learn
+queue full also fails and is counted in LEARN_FAIL, so with one new address in every frame
+at the full frame rate, failures can start below 85%.
 
 READ and LOOKUP return a learned entry with a one-bit port mask, and the entry's age in
 data bits 70:69 (TBL_DATA2 bits 6:5), just above ``fdb_entry_t``. LOOKUP returns
@@ -2199,6 +2273,20 @@ Concurrent requests
    * - Relocation against lookup
      - A lookup finds every resident key with its own port set in every cycle of a
        relocation, whichever of its two slots it meets.
+   * - Relocation against a sweep
+     - The sweep's next row stays fixed while a chain moves, and an entry the sweep acts
+       on never crosses it, so the sweep visits that entry exactly once.
+   * - Relocation against a table command
+     - The command waits until the relocation ends and runs before the rest of the learn
+       queue.
+   * - Relocation against a refresh
+     - The refresh renews the key's entry in the slot where it is when the refresh is
+       taken from the queue.
+   * - Relocation against a scan by READ
+     - A key moved between two READs can be missed or returned twice.
+   * - Two sweeps of the forwarding database
+     - One runs at a time. A FLUSH starts first when the running one ends, then the sync,
+       then a due aging sweep.
    * - Two ingress ports on one queue
      - The order between ports is free, and each ingress port's order is kept.
    * - Table command against a commit

@@ -225,9 +225,12 @@ seeds.
        results changed in place in a full bucket, 1,024 random keys, filling to the first
        TST_FULL against a reference hash, relocation under saturated lookups, learning,
        moves, flush, learn queue overflow, aging, 12,000 random classifications against a
-       model, random learning to the first refusal (at least 6,963 entries) with lookups of
-       learned addresses while they move, and relocations during an aging sweep and a
-       FLUSH with every entry visited once
+       model, random learning to the first refusal (at least 6,964 entries) with lookups of
+       learned addresses while they move, relocations during an aging sweep and a FLUSH
+       with every entry visited once (also on a table filled to its first refusal, checked
+       by a read of every slot), an aging sweep, the sync and a FLUSH within the sweep
+       bound under a learning flood on a full table, and INSERT then DELETE before a
+       commit
    * - buf
      - ``ct_buf_tb``
      - buffer and queue manager together against a model: cell data and read latency,

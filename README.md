@@ -78,7 +78,7 @@ tree, the line says so.
 | full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
-| forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
+| forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
 | synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
@@ -106,7 +106,7 @@ Each line gives the issue and its reason.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
 - The target-4 test covers stream tables, VLAN sets, forwarding masks and priority maps in its random commits, and not port gate control lists.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
-- `ct_fdb.sv` (944 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
+- `ct_fdb_engine.sv` (about 750 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
@@ -115,5 +115,7 @@ Each line gives the issue and its reason.
 - The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The Yosys elaboration of the whole design takes 15 to 20 minutes, most of it in the front end's process pruning of the flattened design, so CI runs it beside the tests and the 15-minute aim for `.ci/run` is likely missed.
-- The relocation of forwarding database entries changed the lookup stage after the plan's review, and no review of that change was held.
+- The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
+- A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
+- Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
 - Coverage and formal targets are not set up.
