@@ -236,8 +236,8 @@ named after the testbench.
        ends within 656,734 cycles of falling due. Refreshes that find the queue full are
        still dropped, as the specification and the known issues say.
      - ``tb_lkp`` case ``test_sweep_flood``: table full, a new address every cycle and
-       lookups at full rate. On seeds 1 to 3 the aging sweep took 107,841 to 109,569
-       cycles, the sync 120,421 to 120,685 and a FLUSH 122,184 to 122,364
+       lookups at full rate. On seeds 1 to 3 the aging sweep took 106,413 to 110,223
+       cycles, the sync 120,349 to 120,421 and a FLUSH 122,160 to 122,436
    * - DR-26
      - medium
      - The 64-cycle learn latency fails for a learn that relocates 21 or more entries, no
@@ -294,8 +294,10 @@ named after the testbench.
        ahead of the rest of the learn queue and of sweep rows. A FLUSH waits for a running
        sweep and then has the sweep bound. The design already worked so, and the
        specification now says it.
-     - ``tb_lkp`` case ``test_sweep_flood`` (a FLUSH within the sweep bound under the
-       flood). Other commands under a flood are not covered
+     - ``tb_lkp`` case ``test_sweep_flood``: 40 LOOKUPs under the flood, each answered
+       within the 2,156-cycle wait plus 14 cycles of its own (longest 89 to 218 cycles on
+       seeds 1 to 3), and a FLUSH within the sweep bound. INSERT under a flood is not
+       covered
    * - DR-32
      - low
      - Nothing said that refreshes and moves are applied by key. A refresh applied to a

@@ -229,7 +229,7 @@ seeds.
        learned addresses while they move, relocations during an aging sweep and a FLUSH
        with every entry visited once (also on a table filled to its first refusal, checked
        by a read of every slot), an aging sweep, the sync and a FLUSH within the sweep
-       bound under a learning flood on a full table, and INSERT then DELETE before a
+       bound and LOOKUPs within their wait bound under a learning flood on a full table, and INSERT then DELETE before a
        commit
    * - buf
      - ``ct_buf_tb``

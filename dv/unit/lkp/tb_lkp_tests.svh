@@ -974,6 +974,21 @@ always @(posedge clk) begin
   end
 end
 
+// table commands other than FLUSH, timed at the forwarding database
+localparam int unsigned CMD_WAIT_BOUND = 2156;
+localparam int unsigned LOOKUP_CYCLES = 14;
+longint unsigned fdb_cmd_start = 0;
+int unsigned fdb_cmd_latency_max = 0;
+always @(posedge clk) begin
+  if (u_dut.u_fdb.cmd_valid_i && (u_dut.u_fdb.cmd_i.op != TOP_FLUSH)) fdb_cmd_start = cycle;
+  if (u_dut.u_fdb.rsp_valid_o && (fdb_cmd_start != 0)) begin
+    if (cycle - fdb_cmd_start > fdb_cmd_latency_max) begin
+      fdb_cmd_latency_max = int'(cycle - fdb_cmd_start);
+    end
+    fdb_cmd_start = 0;
+  end
+end
+
 // a refresh of a known address, waited for like a learn
 task automatic refresh_known(input int index);
   int unsigned guard = 0;
@@ -1058,8 +1073,11 @@ task automatic test_flush_chain();
   int unsigned moves_before = bound_moves;
   int unsigned learns = 0;
   logic done = 1'b0;
+  longint unsigned start;
 
   $display("test_flush_chain");
+  cmd_timeout = SWEEP_BOUND;
+  start = cycle;
   fork
     begin
       command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
@@ -1074,9 +1092,10 @@ task automatic test_flush_chain();
       end
     end
   join
+  cmd_timeout = CMD_TIMEOUT;
   expect_status("FDB flush port 7", rsp, TST_OK);
-  $display("flush chain: %0d learns, %0d moves of port 7 entries while the flush ran", learns,
-           bound_moves - moves_before);
+  $display("flush chain: %0d cycles, %0d learns, %0d moves of port 7 entries while it ran",
+           cycle - start, learns, bound_moves - moves_before);
   if (bound_moves == moves_before) fail("no entry of port 7 moved while the flush ran");
   foreach (known_mac[i]) begin
     if (known_port[i] == 3'd7) fdb_model.delete(fdb_name(known_mac[i], known_vid[i]));
@@ -1177,7 +1196,20 @@ task automatic test_sweep_flood();
   flood_traffic = 1'b1;
   fork
     begin
-      age_sweep(age_cycles);
+      fork
+        age_sweep(age_cycles);
+        begin
+          // lookups while the flood runs, during the aging sweep and around it
+          fdb_cmd_latency_max = 0;
+          for (int i = 0; i < 40; i++) begin
+            int unsigned pick = $urandom_range(known_mac.size() - 1);
+            command(TBL_FDB, TOP_LOOKUP, 1'b1, 0, fdb_data(known_mac[pick], known_vid[pick], '0),
+                    rsp);
+            expect_status("FDB lookup under a learning flood", rsp, TST_OK);
+            repeat ($urandom_range(3000)) @(posedge clk);
+          end
+        end
+      join
       sync();
       start = cycle;
       command(TBL_FDB, TOP_FLUSH, 1'b0, 0, fdb_data('0, '0, 8'h80), rsp);
@@ -1206,7 +1238,10 @@ task automatic test_sweep_flood();
   sync_timeout = SYNC_TIMEOUT;
   $display("flood: aging sweep %0d, sync %0d, flush %0d cycles (bound %0d), %0d failed learns",
            age_cycles, sync_cycles_max, flush_cycles, SWEEP_BOUND, flood_failures);
+  $display("flood: longest LOOKUP %0d cycles (bound %0d)", fdb_cmd_latency_max,
+           CMD_WAIT_BOUND + LOOKUP_CYCLES);
   if (flood_failures == 0) fail("no learn failed, so the table was not full");
+  if (fdb_cmd_latency_max > CMD_WAIT_BOUND + LOOKUP_CYCLES) fail("a LOOKUP waited too long");
   if (age_cycles > SWEEP_BOUND) fail($sformatf("aging sweep took %0d cycles", age_cycles));
   if (sync_cycles_max > SWEEP_BOUND) fail($sformatf("sync took %0d cycles", sync_cycles_max));
   if (flush_cycles > SWEEP_BOUND) fail($sformatf("flush took %0d cycles", flush_cycles));
