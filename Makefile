@@ -37,11 +37,11 @@ lint-tb:
 lint-format:
 	verible-verilog-format --verify --inplace $(RTL_SRC) rtl/ct_ram_sp_asap7.sv rtl/ct_assert.svh
 
-# the slang front end of yosys reports variables that are never driven
+# slang reports variables that are never driven, then Yosys checks every unit and the top side by
+# side (lint/elab.ys says what is checked where)
+ELAB_JOBS ?= 4
 elab:
-	mkdir -p $(BUILD)/elab
-	slang --top ct_switch -f $(RTL_F) -Wunassigned-variable -Werror=unassigned-variable
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s lint/elab.ys
+	TMPDIR=/tmp bash lint/elab.sh $(BUILD)/elab $(ELAB_JOBS)
 
 test:
 	bash dv/run_all.sh $(BUILD)
