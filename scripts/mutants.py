@@ -143,8 +143,11 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     number, reason = line.rstrip("\n").split("\t", 1)
                     waived[number] = reason
+    # a row that builds the top-level testbench takes longest, so it starts first
+    order = sorted(rows, key=lambda row: "dv/tb/run.sh" not in row["test"])
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.build), rows))
+        results = list(pool.map(lambda row: run_one(row, args.build), order))
+    results.sort(key=lambda result: int(result[0]["id"]))
     failed = 0
     for row, verdict in results:
         note = ""
