@@ -26,7 +26,8 @@ module ct_tb_tx_monitor
   localparam int unsigned STEP_CYCLES = 49;
 
   ct_tb_tx_event open_event[STREAMS];
-  logic [7:0] tail[STREAMS][TAG_BYTES];
+  logic [BEAT_W-1:0] prev_data[STREAMS];
+  logic [KEEP_W-1:0] prev_keep[STREAMS];
   longint sample[TIME_LAG+1];
   longint block_ns;
   longint last_advance;
@@ -35,7 +36,11 @@ module ct_tb_tx_monitor
   bit first_sample;
 
   initial begin
-    for (int s = 0; s < STREAMS; s++) open_event[s] = null;
+    for (int s = 0; s < STREAMS; s++) begin
+      open_event[s] = null;
+      prev_data[s]  = '0;
+      prev_keep[s]  = '0;
+    end
     for (int i = 0; i <= TIME_LAG; i++) sample[i] = 0;
     block_ns = 0;
     last_advance = 3;
@@ -88,23 +93,40 @@ module ct_tb_tx_monitor
       frame.first_cycle = tick;
       frame.first_ns = block_ns;
     end
-    for (int i = 0; i < BEAT_BYTES; i++) begin
-      if (keep[i]) begin
-        for (int j = 0; j < TAG_BYTES - 1; j++) tail[stream][j] = tail[stream][j+1];
-        tail[stream][TAG_BYTES-1] = data[8*i+:8];
-        frame.length++;
-      end
-    end
+    frame.length += $countones(keep);
     if (last) begin
       frame.last_cycle = tick;
       frame.last_ns = block_ns;
-      frame.id = '1;
-      if (tail[stream][0] == TAG_MARK0 && tail[stream][1] == TAG_MARK1) begin
-        frame.id = {tail[stream][2], tail[stream][3], tail[stream][4], tail[stream][5]};
-      end
+      frame.id = trailer_id(prev_data[stream], prev_keep[stream], data, keep);
       tx_events[PORT].push_back(frame);
       open_event[stream] = null;
     end
+    prev_data[stream] = data;
+    prev_keep[stream] = keep;
+  endfunction
+
+  // The trailer is read once per frame from its last two beats, which hold at least its six bytes
+  // because a beat before tlast is full.
+  function automatic int unsigned trailer_id(logic [BEAT_W-1:0] earlier,
+                                             logic [KEEP_W-1:0] earlier_keep,
+                                             logic [BEAT_W-1:0] data, logic [KEEP_W-1:0] keep);
+    logic [7:0] tail[TAG_BYTES];
+    int unsigned count;
+    count = 0;
+    for (int i = BEAT_BYTES - 1; i >= 0 && count < TAG_BYTES; i--) begin
+      if (keep[i]) begin
+        tail[TAG_BYTES-1-count] = data[8*i+:8];
+        count++;
+      end
+    end
+    for (int i = BEAT_BYTES - 1; i >= 0 && count < TAG_BYTES; i--) begin
+      if (earlier_keep[i]) begin
+        tail[TAG_BYTES-1-count] = earlier[8*i+:8];
+        count++;
+      end
+    end
+    if (count < TAG_BYTES || tail[0] != TAG_MARK0 || tail[1] != TAG_MARK1) return '1;
+    return {tail[2], tail[3], tail[4], tail[5]};
   endfunction
 
   always @(posedge clk_i) begin
