@@ -52,11 +52,13 @@ test-unit:
 test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
-# both full loads at once
+# both full loads at once, on a build of their own with the design spread over LOAD_THREADS threads
+LOAD_THREADS ?= 4
 target-load:
 	mkdir -p $(BUILD)
 	grep '^target_load' dv/tests/targets.list > $(BUILD)/target_load.list
-	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_load.list 2
+	SIM_THREADS=$(LOAD_THREADS) SIM_CFLAGS=-O2 bash dv/tb/run.sh $(BUILD)/top_load --compile
+	bash dv/tb/run.sh $(BUILD)/top_load --list $(BUILD)/target_load.list 2
 
 # scheduled starts over random lists, outside CI; prints the worst start delay
 target-gate:

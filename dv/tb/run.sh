@@ -30,12 +30,16 @@ if [ "$1" = "--compile" ]; then
   # otherwise join the files again into one per job. --autoflush is left out: it stops
   # verilator from merging the enable checks of the assertions, and the model runs four
   # times slower.
+  # SIM_THREADS above 1 spreads the design over that many threads, and SIM_CFLAGS sets the C++
+  # optimization; the long load runs use both, the per-change suite keeps the quicker build.
+  threads=()
+  [ "${SIM_THREADS:-1}" -gt 1 ] && threads=(--threads "$SIM_THREADS")
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
-    -O2 --x-assign unique --x-initial unique --timescale 1ps/1ps \
+    -O2 --x-assign unique --x-initial unique --timescale 1ps/1ps "${threads[@]}" \
     --output-split 10000 --output-split-cfuncs 10000 --output-groups 0 \
     -j "${BUILD_JOBS:-$(nproc)}" --Mdir "$build/obj" -o ct_tb \
     $(sources "$filelist") "$here/ct_tb_wall.c" \
-    -CFLAGS -O1 >"$build/compile.log" 2>&1; then
+    -CFLAGS "${SIM_CFLAGS:--O1}" >"$build/compile.log" 2>&1; then
     grep -E "^%(Error|Warning)" "$build/compile.log" | head -n 40
     tail -n 20 "$build/compile.log"
     echo "BUILD FAILED top-level testbench"
