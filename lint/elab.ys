@@ -1,16 +1,19 @@
-# Structural checks run in two parts, both started by lint/elab.sh.
+# Structural checks, started by lint/elab.sh in three parts.
 #
-# Every direct child of ct_switch is elaborated as a top of its own by lint/elab_unit.ys, side by
-# side, with the receive and transmit ports once for each PORT value. Each of these runs checks
-# its unit for combinational loops and multiple drivers (check -assert, which also fails on an
-# undriven net that is read) and searches it for latches.
+# slang runs first over the whole design and fails on any variable that is never assigned, the
+# top-level connections included. The Yosys front end drives such a variable with x, so Yosys
+# alone would not report it.
 #
-# This script checks ct_switch itself with those units as blackboxes whose ports come from their
-# own sources. It finds undriven and multiply driven nets among the top-level connections, port
-# names and widths that do not match, and latches or loops in the glue logic of the top.
+# Every direct child of ct_switch is then elaborated as a top of its own by lint/elab_unit.ys,
+# side by side, with the receive and transmit ports once for each PORT value. Each run checks its
+# unit for combinational loops and multiple drivers (check -assert) and searches it for latches.
 #
-# A combinational loop that leaves one unit and comes back through another is not visible to
-# either part. Verilator finds it (UNOPTFLAT) in `make lint-verilator`, which runs -Wall over the
+# This script checks ct_switch itself, with those units as blackboxes whose ports come from their
+# own sources. It finds multiply driven top-level nets, port names and widths that do not match,
+# and latches or loops in the glue logic of the top.
+#
+# A combinational loop that leaves one unit and comes back through another is seen by neither
+# Yosys part. Verilator finds it (UNOPTFLAT) in `make lint-verilator`, which runs -Wall over the
 # whole design.
 
 # port stubs of the units
