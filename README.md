@@ -48,22 +48,23 @@ fail, are listed under known issues.
 ## Building and testing
 
 The EDA tools are the ones on the path of the reference machine (Verilator 5.052, slang, Yosys with
-`read_slang`, Verible). `.ci/run` installs tshark and scapy, then runs the four targets below.
+`read_slang`, Verible). `.ci/run` installs tshark, ccache and scapy, then runs the four targets below.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
-| `make elab` | slang unassigned-variable check, then Yosys: hierarchy, `check -assert` (loops, multiple drivers) and a latch search |
+| `make elab` | slang unassigned-variable check over the whole design, then Yosys `check -assert` (loops, multiple drivers) and a latch search on every unit of `ct_switch` as its own top and on the top with the units as blackboxes, side by side (`lint/elab.ys` says what is checked where) |
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests |
-| `make target-load` | the full-load target at 20,000 frames per port (outside per-landing CI) |
+| `make target-load` | the full-load target at 20,000 frames per port, on a build of its own with the design on four threads at `-O2` (outside per-landing CI) |
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
 | `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI) |
 
-The test command is `make -j3 lint elab test` followed by `make mutants`, which `.ci/run` calls. The
-first runs lint and elaboration beside the tests, because both are single-threaded. A top-level test named
+`.ci/run` starts `make elab` in the background, runs `make -j2 lint test` and then `make mutants`, and
+reads the result of `make elab` last. Every Verilator build in that run compiles through one ccache in the
+build folder, so a planted fault recompiles only the files that its change touches. A top-level test named
 in `dv/tests/known_failures.list` is reported as a known failure and does not fail the run.
 
 ## Measured results
