@@ -6,18 +6,64 @@ load_design 1_2_yosys.v 1_synth.sdc
 sta::set_recovery_removal_checks_enabled 0
 
 set report_dir $::env(REPORTS_DIR)
-set units {u_rst_sync u_time u_cfg g_rx u_classify u_stream_gates u_decide
-  u_buffer u_queue_mgr g_tx u_stats}
 
-# cells, flip-flops and area per unit, from the leaf cells under each unit's instances
+# unit and sub-unit of a flat instance name, taken from its first two levels;
+# the index of a generate loop is dropped so that all ports of a kind add up
+proc name_levels {name} {
+  set levels {}
+  set rest $name
+  while {[llength $levels] < 2 &&
+    [regexp {^([A-Za-z_][A-Za-z0-9_]*)(?:\\?\[[0-9]+\\?\])?[./](.*)$} $rest -> level rest]} {
+    lappend levels $level
+  }
+  return $levels
+}
+
+proc unit_of {name} {
+  set levels [name_levels $name]
+  if {[llength $levels] == 0} {
+    return top
+  }
+  return [lindex $levels 0]
+}
+
+proc sub_unit_of {name} {
+  set levels [name_levels $name]
+  if {[llength $levels] == 0} {
+    return top
+  }
+  if {[llength $levels] == 1} {
+    return "[lindex $levels 0] (own)"
+  }
+  return [join $levels /]
+}
+
+proc add_count {dict_name key count flops area} {
+  upvar $dict_name table
+  if {![dict exists $table $key]} {
+    dict set table $key [list 0 0 0.0]
+  }
+  lassign [dict get $table $key] old_count old_flops old_area
+  dict set table $key [list [expr {$old_count + $count}] [expr {$old_flops + $flops}] \
+    [expr {$old_area + $area}]]
+}
+
+proc min_slack {dict_name key slack} {
+  upvar $dict_name table
+  if {$slack eq "" || $slack eq "INF"} {
+    return
+  }
+  if {![dict exists $table $key] || $slack < [dict get $table $key]} {
+    dict set table $key $slack
+  }
+}
+
+# cells, flip-flops, macros and area per unit and sub-unit
 set ref_area [dict create]
 set unit_cells [dict create]
-set unit_members [dict create]
-set leaf_cells {}
-foreach unit [concat $units top] {
-  dict set unit_cells $unit [list 0 0 0.0]
-  dict set unit_members $unit {}
-}
+set sub_cells [dict create]
+set leaf_count 0
+set macro_cells {}
 foreach cell [get_cells -hierarchical *] {
   set ref [get_property $cell ref_name]
   if {![dict exists $ref_area $ref]} {
@@ -28,35 +74,69 @@ foreach cell [get_cells -hierarchical *] {
   if {$area < 0} {
     continue
   }
-  lappend leaf_cells $cell
-  set owner top
+  incr leaf_count
   set name [get_full_name $cell]
-  foreach unit $units {
-    if {[string match "${unit}*" $name]} {
-      set owner $unit
-      break
+  set flop [string match "*DFF*" $ref]
+  if {[string match "fakeram*" $ref]} {
+    lappend macro_cells $cell
+  }
+  add_count unit_cells [unit_of $name] 1 $flop $area
+  add_count sub_cells [sub_unit_of $name] 1 $flop $area
+}
+
+# timing endpoints: flip-flop data pins, macro inputs and output ports
+set unit_endpoints [dict create]
+set unit_slack [dict create]
+set sub_slack [dict create]
+set endpoint_pins [all_registers -data_pins]
+foreach cell $macro_cells {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {![string match "*/clk" [get_full_name $pin]]} {
+      lappend endpoint_pins $pin
     }
   }
-  dict lappend unit_members $owner $cell
-  lassign [dict get $unit_cells $owner] count flops unit_area
-  incr count
-  if {[string match "*DFF*" $ref]} {
-    incr flops
+}
+foreach pin $endpoint_pins {
+  regsub {/[^/]*$} [get_full_name $pin] {} name
+  set unit [unit_of $name]
+  dict lappend unit_endpoints $unit $pin
+  set slack [get_property $pin slack_max]
+  min_slack unit_slack $unit $slack
+  min_slack sub_slack [sub_unit_of $name] $slack
+}
+foreach port [all_outputs] {
+  dict lappend unit_endpoints outputs $port
+  min_slack unit_slack outputs [get_property $port slack_max]
+}
+
+proc slack_text {table key} {
+  if {![dict exists $table $key]} {
+    return "-"
   }
-  dict set unit_cells $owner [list $count $flops [expr {$unit_area + $area}]]
+  return [format "%.0f" [dict get $table $key]]
 }
 
 sta::redirect_file_begin $report_dir/sta_pre_units.txt
-puts [format "%-16s %10s %10s %14s" unit cells flops "area (um2)"]
+puts [format "%-28s %10s %10s %14s %12s" unit cells flops "area (um2)" "slack (ps)"]
 set total [list 0 0 0.0]
-foreach unit [concat $units top] {
+foreach unit [lsort [dict keys $unit_cells]] {
   lassign [dict get $unit_cells $unit] count flops area
-  puts [format "%-16s %10d %10d %14.1f" $unit $count $flops $area]
+  puts [format "%-28s %10d %10d %14.1f %12s" $unit $count $flops $area \
+    [slack_text $unit_slack $unit]]
   lassign $total total_count total_flops total_area
   set total [list [expr {$total_count + $count}] [expr {$total_flops + $flops}] \
     [expr {$total_area + $area}]]
 }
-puts [format "%-16s %10d %10d %14.1f" total {*}$total]
+puts [format "%-28s %10s %10s %14s %12s" outputs - - - [slack_text $unit_slack outputs]]
+puts [format "%-28s %10d %10d %14.1f" total {*}$total]
+puts ""
+puts [format "%-40s %10s %10s %14s %12s" sub-unit cells flops "area (um2)" "slack (ps)"]
+foreach sub [lsort [dict keys $sub_cells]] {
+  lassign [dict get $sub_cells $sub] count flops area
+  puts [format "%-40s %10d %10d %14.1f %12s" $sub $count $flops $area \
+    [slack_text $sub_slack $sub]]
+}
+puts "macros: [llength $macro_cells]"
 sta::redirect_file_end
 
 # summary
@@ -64,21 +144,17 @@ sta::redirect_file_begin $report_dir/sta_pre_summary.txt
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max
-puts "instances: [llength $leaf_cells]"
+puts "instances: $leaf_count"
 report_design_area
 puts "max slew violations: [sta::max_slew_violation_count]"
 puts "max capacitance violations: [sta::max_capacitance_violation_count]"
 check_setup -verbose -unconstrained_endpoints -loops -no_clock
 sta::redirect_file_end
 
-# worst paths per unit, grouped by endpoint
-foreach unit $units {
-  set endpoints [dict get $unit_members $unit]
-  if {[llength $endpoints] == 0} {
-    continue
-  }
-  sta::redirect_file_begin $report_dir/sta_pre_$unit.txt
-  report_checks -path_delay max -to $endpoints -group_path_count 3 \
+# worst paths per unit
+dict for {unit pins} $unit_endpoints {
+  sta::redirect_file_begin $report_dir/sta_pre_unit_$unit.txt
+  report_checks -path_delay max -to $pins -group_path_count 5 \
     -endpoint_path_count 1 -fields {fanout} -digits 0
   sta::redirect_file_end
 }
@@ -86,16 +162,6 @@ foreach unit $units {
 sta::redirect_file_begin $report_dir/sta_pre_worst.txt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout} -digits 0
-sta::redirect_file_end
-
-sta::redirect_file_begin $report_dir/sta_pre_reg2reg.txt
-report_checks -path_delay max -from [all_registers] -to [all_registers] \
-  -group_path_count 5 -endpoint_path_count 1 -fields {fanout} -digits 0
-sta::redirect_file_end
-
-sta::redirect_file_begin $report_dir/sta_pre_outputs.txt
-report_checks -path_delay max -to [all_outputs] -group_path_count 3 \
-  -endpoint_path_count 1 -fields {fanout} -digits 0
 sta::redirect_file_end
 
 sta::redirect_file_begin $report_dir/sta_pre_endpoints.txt
