@@ -1,5 +1,20 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+if {[env_var_exists_and_non_empty CT_SYN_NETLISTS]} {
+  # top level and units from their own synthesis runs
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
+  read_lef $::env(TECH_LEF)
+  read_lef $::env(SC_LEF)
+  foreach lef $::env(ADDITIONAL_LEFS) {
+    read_lef $lef
+  }
+  foreach netlist $::env(CT_SYN_NETLISTS) {
+    read_verilog $netlist
+  }
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+} else {
+  load_design 1_2_yosys.v 1_synth.sdc
+}
 
 # the reset tree is not buffered before placement, so recovery and removal
 # checks on the asynchronous reset pins are left to the post-layout report

@@ -1,0 +1,13 @@
+#!/usr/bin/env python3
+# The OpenROAD Verilog reader rejects parameter lists, which Yosys keeps on the
+# instances of black-box units. The units are linked from their own netlists,
+# built with the same parameters, so the lists are dropped.
+import re
+import sys
+
+PARAMS = re.compile(r"\s#\((?:[^()]|\([^()]*\))*\)")
+
+with open(sys.argv[1]) as source:
+    text = source.read()
+with open(sys.argv[2], "w") as target:
+    target.write(PARAMS.sub("", text))
