@@ -1,26 +1,18 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-if {[env_var_exists_and_non_empty CT_SYN_NETLISTS]} {
-  # top level and units from their own synthesis runs
-  source $::env(SCRIPTS_DIR)/read_liberty.tcl
-  read_lef $::env(TECH_LEF)
-  read_lef $::env(SC_LEF)
-  foreach lef $::env(ADDITIONAL_LEFS) {
-    read_lef $lef
-  }
-  foreach netlist $::env(CT_SYN_NETLISTS) {
-    read_verilog $netlist
-  }
-  link_design $::env(DESIGN_NAME)
-  read_sdc $::env(SDC_FILE)
-} else {
-  load_design 1_2_yosys.v 1_synth.sdc
+# OpenSTA on the top-level netlist and the unit netlists, slow corner only
+foreach lib $::env(CT_SYN_LIBS) {
+  read_liberty $lib
 }
+foreach netlist $::env(CT_SYN_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $::env(CT_SYN_TOP)
+read_sdc $::env(CT_SYN_SDC)
 
 # the reset tree is not buffered before placement, so recovery and removal
 # checks on the asynchronous reset pins are left to the post-layout report
 sta::set_recovery_removal_checks_enabled 0
 
-set report_dir $::env(REPORTS_DIR)
+set report_dir $::env(CT_SYN_REPORTS)
 
 # unit and sub-unit of a flat instance name, taken from its first two levels;
 # the index of a generate loop is dropped so that all ports of a kind add up
@@ -144,6 +136,7 @@ foreach unit [lsort [dict keys $unit_cells]] {
 }
 puts [format "%-28s %10s %10s %14s %12s" outputs - - - [slack_text $unit_slack outputs]]
 puts [format "%-28s %10d %10d %14.1f" total {*}$total]
+lassign $total total_count total_flops total_area
 puts ""
 puts [format "%-40s %10s %10s %14s %12s" sub-unit cells flops "area (um2)" "slack (ps)"]
 foreach sub [lsort [dict keys $sub_cells]] {
@@ -160,9 +153,7 @@ report_worst_slack -max
 report_worst_slack -min
 report_tns -max
 puts "instances: $leaf_count"
-report_design_area
-puts "max slew violations: [sta::max_slew_violation_count]"
-puts "max capacitance violations: [sta::max_capacitance_violation_count]"
+puts [format "area: %.1f um2" $total_area]
 check_setup -verbose -unconstrained_endpoints -loops -no_clock
 sta::redirect_file_end
 

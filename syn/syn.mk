@@ -24,10 +24,16 @@ synth-top:
 	  SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(SYN_UNITS)" $(call syn_netlist,$(SYN_TOP))
 	python3 syn/strip_params.py $(call syn_netlist,$(SYN_TOP)) $(SYN_TOP_NETLIST)
 
+# slow-corner libraries as the flow lists them
+syn_libs = $(shell $(SYN_FLOW) -s WORK_HOME=$(SYN_WORK)/$(SYN_TOP) DESIGN_NAME=$(SYN_TOP) \
+  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+
 synth: $(addprefix synth-unit-,$(SYN_UNITS)) synth-top
-	CT_SYN_NETLISTS="$(SYN_TOP_NETLIST) $(foreach u,$(SYN_UNITS),$(call syn_netlist,$(u)))" \
-	  $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$(SYN_TOP) DESIGN_NAME=$(SYN_TOP) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/sta_pre.tcl RUN_LOG_NAME_STEM=1_3_sta_pre
+	mkdir -p $(SYN_REPORTS)
+	CT_SYN_LIBS="$(syn_libs)" CT_SYN_TOP=$(SYN_TOP) CT_SYN_SDC=$(CURDIR)/syn/constraint.sdc \
+	  CT_SYN_NETLISTS="$(SYN_TOP_NETLIST) $(foreach u,$(SYN_UNITS),$(call syn_netlist,$(u)))" \
+	  CT_SYN_REPORTS=$(SYN_REPORTS) /usr/bin/time -v sta -no_init -no_splash -exit \
+	  syn/sta_pre.tcl > $(SYN_REPORTS)/sta_pre.log 2>&1 || (tail -30 $(SYN_REPORTS)/sta_pre.log; false)
 	cat $(SYN_REPORTS)/sta_pre_summary.txt $(SYN_REPORTS)/sta_pre_units.txt
 
 synth-clean:
