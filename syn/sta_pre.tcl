@@ -154,6 +154,10 @@ report_worst_slack -min
 report_tns -max
 puts "instances: $leaf_count"
 puts [format "area: %.1f um2" $total_area]
+check_setup -unconstrained_endpoints -loops -no_clock
+sta::redirect_file_end
+
+sta::redirect_file_begin $report_dir/sta_pre_checks.txt
 check_setup -verbose -unconstrained_endpoints -loops -no_clock
 sta::redirect_file_end
 

@@ -34,6 +34,7 @@ synth: $(addprefix synth-unit-,$(SYN_UNITS)) synth-top
 	  CT_SYN_NETLISTS="$(SYN_TOP_NETLIST) $(foreach u,$(SYN_UNITS),$(call syn_netlist,$(u)))" \
 	  CT_SYN_REPORTS=$(SYN_REPORTS) /usr/bin/time -v sta -no_init -no_splash -exit \
 	  syn/sta_pre.tcl > $(SYN_REPORTS)/sta_pre.log 2>&1 || (tail -30 $(SYN_REPORTS)/sta_pre.log; false)
+	! grep "Creating black box" $(SYN_REPORTS)/sta_pre.log
 	cat $(SYN_REPORTS)/sta_pre_summary.txt $(SYN_REPORTS)/sta_pre_units.txt
 
 synth-clean:
