@@ -839,7 +839,10 @@ The class of a copy on egress port ``p`` is ``prio_map[pcp]`` of port ``p``
 per class. Classes with their bit set in PORT_PREEMPT are preemptable and are sent on
 ``tx_p``, the others on ``tx_e``. The stream of a copy is taken from the operational
 PORT_PREEMPT when the copy is dequeued. On each of the two streams the port sends the
-head frame of the highest non-empty class, class 7 first. When a class changes stream,
+head frame of the highest eligible class, class 7 first. A class is eligible when its
+queue is not empty, its gate and guard band allow the head frame (see `Scheduled
+traffic`_) and, for a class with a credit-based shaper, its credit is zero or more (see
+`Credit-based shapers`_). When a class changes stream,
 its next frame waits until its frame in progress on the old stream has ended, so a flow
 is never reordered.
 
@@ -847,7 +850,11 @@ Queuing and admission
 ~~~~~~~~~~~~~~~~~~~~~
 
 A passed frame is offered to each port of its destination set. The copy for port ``p``
-and class ``c`` is admitted if both hold:
+and class ``c`` is first checked against the class's maximum SDU, PORT_MAX_SDU\ *c* of
+port ``p`` (IEEE 802.1Q-2022, 8.6.8.4, queueMaxSDU). When that value is not zero and the
+copy's wire length ``copy_len`` (see `Egress editing`_) exceeds it, the copy is discarded
+and counted as DROP_OVERRUN on port ``p``. It is not queued and does not count against
+any limit. A copy that passes this check is admitted if both hold:
 
 * cells in queue (``p``, ``c``) plus the frame's cells is at most PORT_QUEUE_LIMIT of
   ``p``, which applies to each of the port's eight queues;
@@ -857,7 +864,10 @@ A frame occupies ``ceil(length / 64)`` cells of its received length. The cells o
 count against its queue and port from its admission until the scheduler dequeues it, not
 until it is sent. Frames are admitted one at a time in the order they leave the decision
 pipeline. A refused copy is counted as DROP_QUEUE_FULL on its egress port, and the other
-copies are not affected. A frame's cells return to the free list when its last admitted
+copies are not affected. Every copy has exactly one outcome: DROP_OVERRUN, DROP_QUEUE_FULL
+or TX_ENQUEUED. The maximum SDU and the limits are read from the operational bank in the
+cycle of the admission, so a copy queued before a commit that lowers PORT_MAX_SDU stays
+queued and is sent under the new schedule when a window allows it. A frame's cells return to the free list when its last admitted
 copy has been sent, or at once if no copy was admitted.
 
 The buffer is shared, so a frame that finds no free cell while it is received is dropped
@@ -1079,6 +1089,126 @@ effective time, or the effective time passes while the restart is computed (up t
 cycles after the step), the commit flips and each written list restarts as above with the
 new list, its cycle time and ``P`` equal to the effective time.
 
+Credit-based shapers
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has two credit-based shapers (IEEE 802.1Q-2022, 8.6.8.2 and Annex L). Shaper
+``s`` is enabled by PORT_CBS_CTRL and shapes one class of the port, its class ``c``. A
+shaped class is eligible for a choice only while its credit is zero or more, and strict
+priority then picks among the eligible classes of each stream as for unshaped classes.
+When both shapers are enabled for the same class, shaper 1 is ignored. A disabled shaper
+holds a credit of 0 and does not affect its class.
+
+The shaper works on the time the port needs for a frame, the wire time ``W`` of the
+frame's ``copy_len`` at the operational PORT_SPEED (see `Guard band`_), so a frame is
+charged for its preamble, delimiter, FCS, padding and inter-frame gap. The charge is made
+when the scheduler chooses the frame for an egress context (the selection), not when its
+first beat leaves, so that the next frame of the class is never chosen against credit
+that is already spent.
+
+Units and registers
+^^^^^^^^^^^^^^^^^^^
+
+The credit is a signed count in units of 2\ :sup:`-20` bit. Slopes are in units of
+2\ :sup:`-20` bit per nanosecond of block time (953.67 bit/s), and the credit limits in
+bits.
+
+.. list-table:: Shaper parameters of shaper ``s``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Register
+     - Symbol
+     - Meaning
+   * - PORT_CBS_IDLE\ *s*
+     - ``I``
+     - idle slope, the rate at which credit is gained
+   * - PORT_CBS_SEND\ *s*
+     - ``S``
+     - send slope as a magnitude, the rate at which credit is spent while the class sends
+   * - PORT_CBS_HI\ *s*
+     - ``H``
+     - high credit in bits, the credit never rises above ``H * 2^20``
+   * - PORT_CBS_LO\ *s*
+     - ``L``
+     - low credit as a magnitude in bits, the credit never falls below ``-L * 2^20``
+
+Software computes the values without a divide in the block. For an idle slope of ``r``
+bit/s on a port of ``R`` bit/s:
+
+* ``I = round(r * 2^20 / 10^9)``, for example 104,858 for 100 Mb/s;
+* ``S = P - I``, where ``P`` is the port rate in the same unit: 10,485,760 at 10G,
+  2,621,440 at 2.5G, 1,048,576 at 1G and 104,858 at 100M;
+* ``H = ceil(maxInterferenceSize * r / R)`` and ``L = ceil(maxFrameSize * (R - r) / R)``
+  (802.1Q-2022, Annex L), with the sizes in bits counted as ``8 * (max(B, 60) + 24)`` for a
+  frame of ``B`` bytes, as in ``W``.
+
+When the class's gate is not open all the time, 802.1Q-2022, 8.6.8.2 scales the idle
+slope by the ratio of the cycle time to the class's open time, and software writes ``I``
+and ``S`` already scaled.
+
+Credit rules
+^^^^^^^^^^^^
+
+Each enabled shaper holds a credit ``C`` and a send window ``Wr`` in nanoseconds. Both are
+0 after reset. In every cycle ``k`` the block time advances by ``d = now(k) - now(k - 1)``
+when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). The rules of
+cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
+
+1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W``. Nothing else changes in that cycle.
+2. Otherwise the advance is split between the send window and idle time:
+   ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds count as
+   idle.
+3. If the queue of class ``c`` holds a frame, ``C`` becomes ``min(C + I * a, Hc)`` while
+   gate ``c`` is open, and ``min(C, Hc)`` while it is closed.
+4. If the queue is empty and ``C`` is negative, ``C`` becomes ``min(C + I * a, 0)`` while
+   gate ``c`` is open and is unchanged while it is closed.
+5. If the queue is empty, ``C`` is positive and ``Wr`` is 0 (after step 2), ``C`` becomes 0.
+
+Every product and sum is exact, so no credit is lost to rounding, and the only rounding is
+the ceiling in ``W``. A queue holds a frame from the cycle after the frame's admission
+until the cycle of its selection. Gate ``c`` is the gate state of the port's list at the
+block time of the cycle, as used for the start check (see `Gates and hold at the port`_).
+The gate and queue states reach the shaper up to 3 cycles late, and the credit reaches the
+choice 2 cycles after it is computed.
+
+Rule 1 spends the credit of the whole frame at the selection and rule 2 holds the credit
+during the frame's wire time, so the credit after the window equals that of the continuous
+model of 8.6.8.2, in which credit falls at the send slope while the frame is sent. A class
+with enough credit for two frames can therefore have its second frame chosen right after
+the first and sent back to back. The window also stands for the time the frame waits
+behind another frame of its stream, so a frame chosen while its stream is busy starts
+accruing credit again before its own transmission has ended.
+
+Timing of the choice
+^^^^^^^^^^^^^^^^^^^^
+
+A frame of a shaped class whose other conditions for the choice hold is selected within 4
+cycles after the first cycle whose credit is zero or more. The credit it gains in those
+cycles carries over, so the delay does not lower the long-term rate. On a stream that is
+idle at the selection, with its gate open, its MAC ready and no other context reading
+cells, the first beat of the frame becomes valid 10 to 16 cycles after the selection. A
+reference model that places each selection at its first beat minus 13 cycles therefore
+predicts every credit value to within ``I * 12.5`` units of 2\ :sup:`-20` bit, and every
+start of a backlogged shaped class on an otherwise idle port to within 8 cycles.
+
+The choice is made ahead of the start, when the stream's egress context can take a frame
+(see `Gates and hold at the port`_). A shaped class whose credit turns positive after a
+lower class was chosen for the stream waits behind that frame.
+
+Commits and time steps
+^^^^^^^^^^^^^^^^^^^^^^
+
+The shaper registers are scheduling settings and act from the operational bank when they
+are used. At a flip, a shaper whose enable bit or class in PORT_CBS_CTRL changes restarts
+with ``C = 0`` and ``Wr = 0``. Every other shaper keeps its credit and window, and its new
+slopes and limits apply from the cycle after the flip: the new ``Hc`` at the next
+application of rule 3, and the new ``Lc`` at the next selection. A time step does not
+change any credit. The cycle in which the block time jumps counts no time, and the gates
+closed by the restart of the port's list (see `Time steps`_) freeze the credit until the
+list runs again.
+
 Registers
 ---------
 
@@ -1088,8 +1218,9 @@ operational copy sits 0x80 above it in the same block. At a flip the admin bank 
 operational, and the sync after it copies the operational bank back into the admin bank.
 Per-frame settings (PVID, default PCP, VLAN filter enable, learning enable, priority map
 and MAX_FRAME_LEN) bind to the frame's version. Scheduling settings (PORT_SPEED,
-PORT_PREEMPT, PORT_QUEUE_LIMIT, PORT_LIMIT, PORT_HOLD_ADV and PORT_REL_ADV) act from the
-operational bank at the time they are used. PORT_GCL_LEN, PORT_CYCLE_TIME and
+PORT_PREEMPT, PORT_QUEUE_LIMIT, PORT_LIMIT, PORT_HOLD_ADV, PORT_REL_ADV, PORT_CBS_CTRL, the
+shaper parameters and PORT_MAX_SDU) act from the operational bank at the time they are
+used. PORT_GCL_LEN, PORT_CYCLE_TIME and
 PORT_CYCLE_EXT belong to the port's list and act when the list starts, see
 `Commit of a list`_. AGE_CTRL and AGE_PERIOD are not banked and act at once.
 
@@ -1288,9 +1419,42 @@ Each port ``p`` has an admin block at ``0x1000 + 0x100 p`` and its operational c
      - RW
      - 0
      - bits 11:0 release advance in ns
+   * - 0x2C
+     - PORT_CBS_CTRL
+     - RW
+     - 0
+     - bit 0 shaper 0 enable, bits 6:4 shaper 0 class, bit 8 shaper 1 enable, bits 14:12
+       shaper 1 class
+   * - 0x40 + 4c
+     - PORT_MAX_SDU\ *c*
+     - RW
+     - 0
+     - bits 11:0 maximum SDU of class ``c`` (0 to 7) in bytes of ``copy_len``, 0 for no
+       limit
+   * - 0x60 + 0x10s
+     - PORT_CBS_IDLE\ *s*
+     - RW
+     - 0
+     - bits 23:0 idle slope of shaper ``s`` (0 or 1) in 2\ :sup:`-20` bit/ns
+   * - 0x64 + 0x10s
+     - PORT_CBS_SEND\ *s*
+     - RW
+     - 0
+     - bits 23:0 send slope magnitude of shaper ``s`` in 2\ :sup:`-20` bit/ns
+   * - 0x68 + 0x10s
+     - PORT_CBS_HI\ *s*
+     - RW
+     - 0
+     - bits 19:0 high credit of shaper ``s`` in bits
+   * - 0x6C + 0x10s
+     - PORT_CBS_LO\ *s*
+     - RW
+     - 0
+     - bits 19:0 low credit magnitude of shaper ``s`` in bits
 
 The counters of port ``p`` are read-only words at ``0x2000 + 0x80 p + 4 i``, where ``i``
-is the counter index of `Counters`_.
+is the counter index of `Counters`_, and its per-class counters are at
+``0x2400 + 0x40 p + 4 j`` (see `Per-class counters`_).
 
 Tables
 ------
@@ -2141,7 +2305,7 @@ words of the byte counters.
      - copies refused at this egress port
    * - 15
      - DROP_OVERRUN
-     - copies discarded for the per-class maximum SDU (not built, stays 0)
+     - copies discarded for the per-class maximum SDU
    * - 16
      - TX_EXPRESS
      - copies completed on ``tx_e``
@@ -2177,6 +2341,34 @@ counter wraps:
 * per egress port, TX_ENQUEUED equals TX_EXPRESS plus TX_PREEMPT;
 * every cell is freed once, so FREE_CELLS returns to 4,088 at idle (each port front end
   always holds the first cell of its next frame).
+
+Per-class counters
+~~~~~~~~~~~~~~~~~~
+
+Each port has 16 per-class counters of 32 bits that wrap. Word ``j`` of port ``p`` is read
+at ``0x2400 + 0x40 p + 4 j``. They count on the egress port, by the class of the queue the
+copy was offered to.
+
+.. list-table:: Per-class counters
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Word
+     - Name
+     - Counts on this port
+   * - ``c`` (0 to 7)
+     - TX_CLASS\ *c*
+     - copies of class ``c`` completed on ``tx_e`` or ``tx_p``
+   * - ``8 + c``
+     - DROP_CLASS\ *c*
+     - copies of class ``c`` refused at this port, as DROP_QUEUE_FULL or DROP_OVERRUN
+
+A copy is counted in TX_CLASS\ *c* in the same cycle as in TX_EXPRESS or TX_PREEMPT, and in
+DROP_CLASS\ *c* in the same cycle as in its drop counter. A reset clears them. Once the
+block is idle, and before any counter wraps, the sum of TX_CLASS0 to TX_CLASS7 equals
+TX_EXPRESS plus TX_PREEMPT, and the sum of DROP_CLASS0 to DROP_CLASS7 equals
+DROP_QUEUE_FULL plus DROP_OVERRUN, on every port. Per-class byte counters are not
+provided.
 
 Concurrent requests
 -------------------
@@ -2254,17 +2446,3 @@ Concurrent requests
    * - Commit flip against a frame held for its gate
      - A frame already chosen keeps its egress context, and its start is checked against
        the joined timeline, so it starts only in a window of the new list in which it fits.
-
-Features not built yet
-----------------------
-
-Credit-based shapers and the per-class maximum SDU are not built in this release. They have
-no registers, DROP_OVERRUN stays at zero, and strict priority alone selects among the
-eligible classes of a stream. A frame longer than every window of its class therefore
-stays at the head of its queue and blocks that queue.
-
-When the per-class maximum SDU is built, each queue head is checked against the limit in
-force when the frame becomes head and again after every flip. A frame that is too long is
-discarded at the head, its cells are freed through the normal completion path, and it is
-counted as DROP_OVERRUN, so a long frame queued before a commit never blocks its class
-behind a short new window.

@@ -205,6 +205,48 @@
 #define CT_PORT_REL_ADV_NS_MASK        0x00000fffu
 #define CT_PORT_REL_ADV_RESET          0u
 
+/* credit-based shapers, two per port; slopes in 2^-20 bit per ns, credit limits in bits */
+#define CT_NUM_SHAPERS                 2u
+#define CT_PORT_CBS_CTRL               0x2cu
+#define CT_PORT_CBS_CTRL_EN_SHIFT(s)   (8u * (s))
+#define CT_PORT_CBS_CTRL_EN_MASK(s)    (0x1u << CT_PORT_CBS_CTRL_EN_SHIFT(s))
+#define CT_PORT_CBS_CTRL_CLASS_SHIFT(s) (8u * (s) + 4u)
+#define CT_PORT_CBS_CTRL_CLASS_MASK(s) (0x7u << CT_PORT_CBS_CTRL_CLASS_SHIFT(s))
+#define CT_PORT_CBS_CTRL_RESET         0u
+
+#define CT_PORT_CBS_IDLE(s)            (0x60u + 0x10u * (s))
+#define CT_PORT_CBS_IDLE_SLOPE_SHIFT   0u
+#define CT_PORT_CBS_IDLE_SLOPE_MASK    0x00ffffffu
+#define CT_PORT_CBS_IDLE_RESET         0u
+
+#define CT_PORT_CBS_SEND(s)            (0x64u + 0x10u * (s))
+#define CT_PORT_CBS_SEND_SLOPE_SHIFT   0u
+#define CT_PORT_CBS_SEND_SLOPE_MASK    0x00ffffffu
+#define CT_PORT_CBS_SEND_RESET         0u
+
+#define CT_PORT_CBS_HI(s)              (0x68u + 0x10u * (s))
+#define CT_PORT_CBS_HI_BITS_SHIFT      0u
+#define CT_PORT_CBS_HI_BITS_MASK       0x000fffffu
+#define CT_PORT_CBS_HI_RESET           0u
+
+#define CT_PORT_CBS_LO(s)              (0x6cu + 0x10u * (s))
+#define CT_PORT_CBS_LO_BITS_SHIFT      0u
+#define CT_PORT_CBS_LO_BITS_MASK       0x000fffffu
+#define CT_PORT_CBS_LO_RESET           0u
+
+/* slope unit and port rates in it */
+#define CT_CBS_SLOPE_SHIFT             20u
+#define CT_CBS_RATE_10G                10485760u
+#define CT_CBS_RATE_2G5                2621440u
+#define CT_CBS_RATE_1G                 1048576u
+#define CT_CBS_RATE_100M               104858u
+
+/* per-class maximum SDU in bytes of the copy on the wire, 0 for no limit */
+#define CT_PORT_MAX_SDU(tc)            (0x40u + 4u * (tc))
+#define CT_PORT_MAX_SDU_BYTES_SHIFT    0u
+#define CT_PORT_MAX_SDU_BYTES_MASK     0x00000fffu
+#define CT_PORT_MAX_SDU_RESET          0u
+
 /* per-port counters, wrapping; the byte counters are 64 bits, high word latched by the low-word read */
 #define CT_CNT_BASE                    0x2000u
 #define CT_CNT_ADDR(port, counter)     (CT_CNT_BASE + 0x80u * (port) + 4u * (counter))
@@ -231,6 +273,13 @@
 #define CT_CNT_RX_BYTES_HI             20u
 #define CT_CNT_TX_BYTES_HI             21u
 #define CT_CNT_NUM                     22u
+
+/* per-class counters of the egress port, 32 bits, wrapping */
+#define CT_CLASS_CNT_BASE              0x2400u
+#define CT_CLASS_CNT_ADDR(port, word)  (CT_CLASS_CNT_BASE + 0x40u * (port) + 4u * (word))
+#define CT_CLASS_CNT_TX(tc)            (tc)
+#define CT_CLASS_CNT_DROP(tc)          (8u + (tc))
+#define CT_CLASS_CNT_NUM               16u
 
 /*
  * table entries in TBL_DATA: bit n of an entry is bit (n % 32) of TBL_DATA(n / 32),
