@@ -32,6 +32,7 @@ module ct_cfg
     output glob_cfg_t                                 glob_cfg_o,
     output sched_cfg_t [          1:0][NUM_PORTS-1:0] sched_cfg_bank_o,
     output logic       [NUM_PORTS-1:0]                sched_written_o,
+    output class_cfg_t [NUM_PORTS-1:0]                class_cfg_o,
 
     output logic        ver_o,
     output logic        flip_o,
@@ -51,9 +52,9 @@ module ct_cfg
 
     input cell_cnt_t free_count_i,
 
-    output logic                        cnt_rd_en_o,
-    output logic [PORT_W+CNT_IDX_W-1:0] cnt_rd_addr_o,
-    input  cnt_t                        cnt_rd_data_i
+    output logic                      cnt_rd_en_o,
+    output logic [PORT_W+CNT_IDX_W:0] cnt_rd_addr_o,
+    input  cnt_t                      cnt_rd_data_i
 );
 
   localparam int unsigned WORD_W = $clog2(TBL_WORDS);
@@ -85,6 +86,8 @@ module ct_cfg
   localparam logic [APB_AW-1:0] ADDR_MAX_FRAME_LEN = 'h0200;
   localparam logic [APB_AW-1:0] ADDR_PORT_BASE = 'h1000;
   localparam logic [APB_AW-1:0] ADDR_CNT_BASE = 'h2000;
+  localparam logic [APB_AW-1:0] ADDR_CLASS_CNT_BASE = 'h2400;
+  localparam int unsigned CLASS_CNT_STRIDE = 'h40;
   localparam int unsigned OPER_OFFSET = 'h80;
   localparam int unsigned PORT_STRIDE = 'h100;
   localparam int unsigned CNT_STRIDE = 'h80;
@@ -99,6 +102,10 @@ module ct_cfg
   localparam int unsigned PORT_CYCLE_EXT_OFFSET = 'h20;
   localparam int unsigned PORT_HOLD_ADV_OFFSET = 'h24;
   localparam int unsigned PORT_REL_ADV_OFFSET = 'h28;
+  localparam int unsigned PORT_CBS_CTRL_OFFSET = 'h2c;
+  localparam int unsigned PORT_MAX_SDU_OFFSET = 'h40;
+  localparam int unsigned PORT_CBS_OFFSET = 'h60;
+  localparam int unsigned CBS_REG_W = 2;
 
   // reset values
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4354_0100;
@@ -144,7 +151,14 @@ module ct_cfg
     REG_PORT_CYCLE_EXT,
     REG_PORT_HOLD_ADV,
     REG_PORT_REL_ADV,
-    REG_COUNTER
+    REG_PORT_CBS_CTRL,
+    REG_PORT_MAX_SDU,
+    REG_PORT_CBS_IDLE,
+    REG_PORT_CBS_SEND,
+    REG_PORT_CBS_HI,
+    REG_PORT_CBS_LO,
+    REG_COUNTER,
+    REG_CLASS_COUNTER
   } reg_e;
 
   typedef struct packed {
@@ -198,6 +212,17 @@ module ct_cfg
     tbl_status_e            status;
     logic                   busy;
   } tbl_status_reg_t;
+
+  typedef struct packed {
+    logic [16:0] reserved_hi;
+    tc_t         tc1;
+    logic [2:0]  reserved_en1;
+    logic        enable1;
+    logic        reserved_tc0;
+    tc_t         tc0;
+    logic [2:0]  reserved_en0;
+    logic        enable0;
+  } cbs_ctrl_reg_t;
 
   typedef struct packed {
     logic [13:0] reserved_hi;
@@ -274,13 +299,30 @@ module ct_cfg
               PORT_CYCLE_EXT_OFFSET: sel.id = REG_PORT_CYCLE_EXT;
               PORT_HOLD_ADV_OFFSET: sel.id = REG_PORT_HOLD_ADV;
               PORT_REL_ADV_OFFSET: sel.id = REG_PORT_REL_ADV;
-              default: sel.id = REG_NONE;
+              PORT_CBS_CTRL_OFFSET: sel.id = REG_PORT_CBS_CTRL;
+              default: begin
+                if (32'(offset) >= PORT_CBS_OFFSET) begin
+                  unique case (sel.word[CBS_REG_W-1:0])
+                    2'd0: sel.id = REG_PORT_CBS_IDLE;
+                    2'd1: sel.id = REG_PORT_CBS_SEND;
+                    2'd2: sel.id = REG_PORT_CBS_HI;
+                    default: sel.id = REG_PORT_CBS_LO;
+                  endcase
+                end else if (32'(offset) >= PORT_MAX_SDU_OFFSET) begin
+                  sel.id = REG_PORT_MAX_SDU;
+                end else begin
+                  sel.id = REG_NONE;
+                end
+              end
             endcase
           end else if ((addr & ~APB_AW'(NUM_PORTS * CNT_STRIDE - 1)) == ADDR_CNT_BASE) begin
             sel.port = addr[$clog2(CNT_STRIDE)+:PORT_W];
             if (32'(addr[BYTE_SEL_W+:CNT_IDX_W]) < NUM_PORT_CNT) begin
               sel.id = REG_COUNTER;
             end
+          end else if ((addr & ~APB_AW'(NUM_PORTS * CLASS_CNT_STRIDE - 1)) == ADDR_CLASS_CNT_BASE) begin
+            sel.port = addr[$clog2(CLASS_CNT_STRIDE)+:PORT_W];
+            sel.id   = REG_CLASS_COUNTER;
           end
         end
       endcase
@@ -291,14 +333,69 @@ module ct_cfg
   function automatic logic read_only(input reg_e id, input logic oper);
     return oper || (id inside {REG_ID, REG_STATUS, REG_TIME_LO, REG_TIME_HI,
         REG_FREE_CELLS, REG_COMMIT_STATUS, REG_COMMIT_EFF_LO, REG_COMMIT_EFF_HI,
-        REG_COMMIT_COUNT, REG_TBL_STATUS, REG_COUNTER});
+        REG_COMMIT_COUNT, REG_TBL_STATUS, REG_COUNTER, REG_CLASS_COUNTER});
   endfunction
 
   function automatic logic staged(input reg_e id);
     return id inside {REG_COMMIT_TIME_LO, REG_COMMIT_TIME_HI, REG_COMMIT_CYCLE,
         REG_MAX_FRAME_LEN, REG_PORT_VLAN, REG_PORT_SPEED, REG_PORT_PRIO_MAP,
-        REG_PORT_PREEMPT, REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT} || sched_reg(id);
+        REG_PORT_PREEMPT, REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT} || sched_reg(id) || class_reg(id);
   endfunction
+
+  function automatic logic class_reg(input reg_e id);
+    return id inside {REG_PORT_CBS_CTRL, REG_PORT_MAX_SDU, REG_PORT_CBS_IDLE, REG_PORT_CBS_SEND,
+        REG_PORT_CBS_HI, REG_PORT_CBS_LO};
+  endfunction
+
+  function automatic logic [APB_DW-1:0] class_read(input class_cfg_t cfg, input reg_e id,
+                                                   input logic [WORD_W-1:0] word);
+    cbs_ctrl_reg_t ctrl;
+    logic shaper;
+    ctrl         = '0;
+    ctrl.enable0 = cfg.shaper[0].enable;
+    ctrl.tc0     = cfg.shaper[0].tc;
+    ctrl.enable1 = cfg.shaper[1].enable;
+    ctrl.tc1     = cfg.shaper[1].tc;
+    shaper       = word[CBS_REG_W];
+    unique case (id)
+      REG_PORT_CBS_CTRL: return ctrl;
+      REG_PORT_MAX_SDU: return APB_DW'(cfg.max_sdu[word[TC_W-1:0]]);
+      REG_PORT_CBS_IDLE: return APB_DW'(cfg.shaper[shaper].idle_slope);
+      REG_PORT_CBS_SEND: return APB_DW'(cfg.shaper[shaper].send_slope);
+      REG_PORT_CBS_HI: return APB_DW'(cfg.shaper[shaper].hi_credit);
+      REG_PORT_CBS_LO: return APB_DW'(cfg.shaper[shaper].lo_credit);
+      default: return '0;
+    endcase
+  endfunction
+
+  // reserved bits of a written value are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic class_cfg_t class_write(input class_cfg_t cfg, input reg_e id,
+                                             input logic [WORD_W-1:0] word,
+                                             input logic [APB_DW-1:0] data);
+    cbs_ctrl_reg_t ctrl;
+    class_cfg_t result;
+    logic shaper;
+    ctrl   = cbs_ctrl_reg_t'(data);
+    result = cfg;
+    shaper = word[CBS_REG_W];
+    unique case (id)
+      REG_PORT_CBS_CTRL: begin
+        result.shaper[0].enable = ctrl.enable0;
+        result.shaper[0].tc     = ctrl.tc0;
+        result.shaper[1].enable = ctrl.enable1;
+        result.shaper[1].tc     = ctrl.tc1;
+      end
+      REG_PORT_MAX_SDU: result.max_sdu[word[TC_W-1:0]] = data[LEN_W-1:0];
+      REG_PORT_CBS_IDLE: result.shaper[shaper].idle_slope = data[CBS_SLOPE_W-1:0];
+      REG_PORT_CBS_SEND: result.shaper[shaper].send_slope = data[CBS_SLOPE_W-1:0];
+      REG_PORT_CBS_HI: result.shaper[shaper].hi_credit = data[CBS_LIMIT_W-1:0];
+      REG_PORT_CBS_LO: result.shaper[shaper].lo_credit = data[CBS_LIMIT_W-1:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic sched_reg(input reg_e id);
     return id inside {REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT,
@@ -395,6 +492,9 @@ module ct_cfg
   sched_cfg_t [NUM_PORTS-1:0] sched_admin;
   sched_cfg_t [NUM_PORTS-1:0] sched_oper;
   logic [NUM_PORTS-1:0] sched_written_q;
+  class_cfg_t [1:0][NUM_PORTS-1:0] class_bank_q;
+  class_cfg_t [NUM_PORTS-1:0] class_admin;
+  class_cfg_t [NUM_PORTS-1:0] class_oper;
 
   // apb
   logic pready_q;
@@ -510,6 +610,11 @@ module ct_cfg
         rd_data_d =
             sched_read(sel_d.oper ? sched_oper[sel_d.port] : sched_admin[sel_d.port], sel_d.id);
       end
+      REG_PORT_CBS_CTRL, REG_PORT_MAX_SDU, REG_PORT_CBS_IDLE, REG_PORT_CBS_SEND, REG_PORT_CBS_HI,
+      REG_PORT_CBS_LO: begin
+        rd_data_d = class_read(sel_d.oper ? class_oper[sel_d.port] : class_admin[sel_d.port],
+                               sel_d.id, sel_d.word);
+      end
       default: rd_data_d = '0;
     endcase
 
@@ -533,16 +638,18 @@ module ct_cfg
       sel_q          <= sel_d;
       error_q        <= error_d;
       rd_data_q      <= rd_data_d;
-      counter_read_q <= !pwrite_i && (sel_d.id == REG_COUNTER);
+      counter_read_q <= !pwrite_i && (sel_d.id inside {REG_COUNTER, REG_CLASS_COUNTER});
     end
   end
 
-  assign cnt_rd_en_o   = capture && !pwrite_i && (sel_d.id == REG_COUNTER);
-  assign cnt_rd_addr_o = {sel_d.port, paddr_i[BYTE_SEL_W+:CNT_IDX_W]};
+  assign cnt_rd_en_o = capture && !pwrite_i && (sel_d.id inside {REG_COUNTER, REG_CLASS_COUNTER});
+  assign cnt_rd_addr_o = {
+    sel_d.id == REG_CLASS_COUNTER, sel_d.port, paddr_i[BYTE_SEL_W+:CNT_IDX_W]
+  };
 
   // the counter block answers one cycle after the capture
-  assign prdata_o      = counter_read_q ? cnt_rd_data_i : rd_data_q;
-  assign pslverr_o     = access && error_q;
+  assign prdata_o = counter_read_q ? cnt_rd_data_i : rd_data_q;
+  assign pslverr_o = access && error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -663,7 +770,24 @@ module ct_cfg
   end
 
   assign sched_cfg_bank_o = sched_bank_q;
-  assign sched_written_o  = sched_written_q;
+
+  // per-class registers, banked the same way
+  assign class_oper = class_bank_q[ver_o];
+  assign class_admin = class_bank_q[!ver_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_bank_q <= '0;
+    end else if (sync_req_o) begin
+      class_bank_q[!ver_o] <= class_oper;
+    end else if (write && !sel_q.oper && class_reg(sel_q.id)) begin
+      class_bank_q[!ver_o][sel_q.port] <=
+          class_write(class_admin[sel_q.port], sel_q.id, sel_q.word, pwdata_i);
+    end
+  end
+
+  assign class_cfg_o = class_oper;
+  assign sched_written_o = sched_written_q;
 
   // maximum frame length is sampled at the first beat, so a register pair is enough
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -776,6 +900,9 @@ module ct_cfg
   `CT_ASSERT(a_banks_equal_after_sync, sync_req_o |=> (port_bank_q[0] == port_bank_q[1]))
   `CT_ASSERT(a_sched_banks_equal_after_sync, sync_req_o |=> (sched_bank_q[0] == sched_bank_q[1]))
   `CT_ASSERT(a_sched_admin_locked, (commit_locked && !sync_req_o) |=> $stable(sched_bank_q))
+  `CT_ASSERT(a_class_banks_equal_after_sync, sync_req_o |=> (class_bank_q[0] == class_bank_q[1]))
+  `CT_ASSERT(a_class_admin_locked, (commit_locked && !sync_req_o) |=> $stable(class_bank_q))
+  `CT_ASSERT(a_class_oper_at_flip, !flip_o |=> $stable(class_oper))
   `CT_ASSERT(a_sync_while_locked, sync_req_o |-> commit_syncing)
   `CT_ASSERT(a_counter_read_in_capture, cnt_rd_en_o |-> capture)
   `CT_ASSERT(a_no_write_on_error, (access && error_q) |-> !write)

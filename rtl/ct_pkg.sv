@@ -73,6 +73,14 @@ package ct_pkg;
   localparam int unsigned GCL_LEN_W = GCL_AW + 1;
   localparam int unsigned HOLD_ADV_W = 12;
 
+  // credit-based shapers: slopes in 2^-20 bit per ns, limits in bits, credit in 2^-20 bit
+  localparam int unsigned NUM_SHAPERS = 2;
+  localparam int unsigned CBS_SLOPE_W = 24;
+  localparam int unsigned CBS_LIMIT_W = 20;
+  localparam int unsigned CBS_FRAC_W = 20;
+  localparam int unsigned CBS_CREDIT_W = 43;
+  localparam int unsigned NUM_CLASS_CNT = 2 * NUM_TC;
+
   // register and table access
   localparam int unsigned APB_AW = 16;
   localparam int unsigned APB_DW = 32;
@@ -314,6 +322,22 @@ package ct_pkg;
     logic [HOLD_ADV_W-1:0] hold_adv;
     logic [HOLD_ADV_W-1:0] rel_adv;
   } sched_cfg_t;
+
+  // one credit-based shaper of a port
+  typedef struct packed {
+    logic                   enable;
+    logic [TC_W-1:0]        tc;
+    logic [CBS_SLOPE_W-1:0] idle_slope;
+    logic [CBS_SLOPE_W-1:0] send_slope;
+    logic [CBS_LIMIT_W-1:0] hi_credit;
+    logic [CBS_LIMIT_W-1:0] lo_credit;
+  } cbs_cfg_t;
+
+  // per-class scheduling registers of a port, banked like port_cfg_t
+  typedef struct packed {
+    cbs_cfg_t [NUM_SHAPERS-1:0] shaper;
+    len_t [NUM_TC-1:0]          max_sdu;
+  } class_cfg_t;
 
   // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
   typedef struct packed {

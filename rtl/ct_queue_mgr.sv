@@ -3,15 +3,17 @@
 module ct_queue_mgr
   import ct_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input port_cfg_t [NUM_PORTS-1:0] port_cfg_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input port_cfg_t [NUM_PORTS-1:0]             port_cfg_i,
+    input len_t      [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu_i,
 
     input  logic     enq_valid_i,
     input  enq_req_t enq_i,
     output logic     enq_ready_o,
 
     output qhead_t [NUM_PORTS-1:0][NUM_TC-1:0] qhead_o,
+    output logic   [NUM_PORTS-1:0][NUM_TC-1:0] backlog_o,
 
     input  logic     [NUM_PORTS-1:0] deq_valid_i,
     input  deq_req_t [NUM_PORTS-1:0] deq_i,
@@ -29,7 +31,8 @@ module ct_queue_mgr
 
     output logic         [NUM_PORTS-1:0] enq_ev_o,
     output logic         [NUM_PORTS-1:0] qdrop_valid_o,
-    output drop_reason_e [NUM_PORTS-1:0] qdrop_reason_o
+    output drop_reason_e [NUM_PORTS-1:0] qdrop_reason_o,
+    output tc_t          [NUM_PORTS-1:0] qdrop_tc_o
 );
 
   localparam int unsigned QUEUE_W = PORT_W + TC_W;
@@ -76,6 +79,9 @@ module ct_queue_mgr
   logic enq_go;
   logic enq_stall;
   logic [NUM_PORTS-1:0] fits;
+  logic [NUM_PORTS-1:0] overrun;
+  drop_reason_e [NUM_PORTS-1:0] qdrop_reason_q;
+  tc_t [NUM_PORTS-1:0] qdrop_tc_q;
   logic [NUM_PORTS-1:0] admit;
   logic [NUM_PORTS-1:0] refuse;
   logic [NUM_PORTS-1:0] queue_empty;
@@ -165,7 +171,13 @@ module ct_queue_mgr
     assign queue = {port_t'(port), enq_q.tc[port]};
     assign queue_sum = sum_t'(q_cells_q[queue]) + sum_t'(enq_q.info.cells);
     assign port_sum = sum_t'(port_cells_q[port]) + sum_t'(enq_q.info.cells);
-    assign fits[port]  = enq_q.dest[port] && (queue_sum <= sum_t'(port_cfg_i[port].queue_limit))
+    len_t max_sdu;
+
+    // the maximum SDU is checked before the limits, and a discarded copy takes no cells
+    assign max_sdu = max_sdu_i[port][enq_q.tc[port]];
+    assign overrun[port] = (max_sdu != '0) && (enq_len[port] > max_sdu);
+    assign fits[port]  = enq_q.dest[port] && !overrun[port]
+        && (queue_sum <= sum_t'(port_cfg_i[port].queue_limit))
         && (port_sum <= sum_t'(port_cfg_i[port].port_limit));
     assign admit[port] = enq_go && fits[port];
     assign refuse[port] = enq_go && enq_q.dest[port] && !fits[port];
@@ -175,7 +187,6 @@ module ct_queue_mgr
     assign link_wr[port] = admit[port] && !queue_empty[port];
     assign link_addr[port] = q_tail_q[queue];
     assign enq_len[port] = copy_len(enq_q.info, port_t'(port));
-    assign qdrop_reason_o[port] = DROP_QUEUE_FULL;
   end
 
   always_comb begin
@@ -188,12 +199,20 @@ module ct_queue_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enq_ev_q <= '0;
-      qdrop_q  <= '0;
-      ft_wr_q  <= 1'b0;
+      qdrop_q <= '0;
+      ft_wr_q <= 1'b0;
+      qdrop_reason_q <= {NUM_PORTS{DROP_QUEUE_FULL}};
+      qdrop_tc_q <= '0;
     end else begin
       enq_ev_q <= admit;
       qdrop_q  <= refuse;
       ft_wr_q  <= (admit != '0);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (refuse[port]) begin
+          qdrop_reason_q[port] <= overrun[port] ? DROP_OVERRUN : DROP_QUEUE_FULL;
+          qdrop_tc_q[port] <= enq_q.tc[port];
+        end
+      end
     end
   end
 
@@ -204,8 +223,10 @@ module ct_queue_mgr
     end
   end
 
-  assign enq_ev_o      = enq_ev_q;
-  assign qdrop_valid_o = qdrop_q;
+  assign enq_ev_o       = enq_ev_q;
+  assign qdrop_valid_o  = qdrop_q;
+  assign qdrop_reason_o = qdrop_reason_q;
+  assign qdrop_tc_o     = qdrop_tc_q;
 
   // dequeue stage
   // A queue that the waiting enqueue may append to is not dequeued in the same cycle, so
@@ -434,6 +455,8 @@ module ct_queue_mgr
       end
     end
 
+    assign backlog_o[PORT][TC] = (q_frames_q[queue] != '0);
+
     assign qhead_o[PORT][TC] = '{
             valid: q_head_valid_q[queue],
             head: q_head_q[queue],
@@ -508,5 +531,7 @@ module ct_queue_mgr
   `CT_ASSERT(a_count_port_free, (admit != '0) |-> !count_busy)
   `CT_ASSERT_HOLD(a_enq_hold, enq_valid_i, enq_ready_o, enq_i)
   `CT_ASSERT(a_enq_cells, enq_go |-> (enq_q.info.cells != '0))
+  `CT_ASSERT(a_overrun_not_admitted, (admit & overrun) == '0)
+  `CT_ASSERT(a_one_outcome, enq_go |-> ((admit | refuse) == enq_q.dest))
 
 endmodule

@@ -17,6 +17,11 @@ module ct_scheduler
     input logic [NUM_TC-1:0]                 gate_open_i,
     input logic [NUM_TC-1:0][CLOSE_NS_W-1:0] gate_close_ns_i,
 
+    input time_t                      now_i,
+    input cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg_i,
+    input logic     [     NUM_TC-1:0] gate_now_i,
+    input logic     [     NUM_TC-1:0] backlog_i,
+
     input logic [1:0] ctx_free_i,
     input logic [1:0] frame_end_i,
 
@@ -55,6 +60,12 @@ module ct_scheduler
   logic [NUM_STREAMS_PER_PORT-1:0] outstanding_q;
   logic deq_valid_q;
   deq_req_t deq_q;
+  len_t deq_len_q;
+  logic [NUM_TC-1:0] credit_ok;
+  // the credits are watched by the testbench and the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SHAPERS-1:0][CBS_CREDIT_W-1:0] credit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_STREAMS_PER_PORT-1:0][NUM_TC-1:0] eligible;
   logic [NUM_STREAMS_PER_PORT-1:0] want;
@@ -93,7 +104,7 @@ module ct_scheduler
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS_PER_PORT; stream++) begin
       for (int tc = 0; tc < NUM_TC; tc++) begin
-        eligible[stream][tc] = qhead_q[tc].valid && gate_open_q[tc] && fits_q[tc]
+        eligible[stream][tc] = qhead_q[tc].valid && gate_open_q[tc] && fits_q[tc] && credit_ok[tc]
             && (tc_preempt_q[tc] == 1'(stream))
             && (pending_q[tc] == '0 || pending_stream_q[tc] == 1'(stream))
             && !(deq_valid_q && deq_q.tc == tc_t'(tc));
@@ -124,12 +135,30 @@ module ct_scheduler
     if (!rst_ni) begin
       deq_valid_q <= 1'b0;
       deq_q <= '0;
+      deq_len_q <= '0;
     end else if (deq_load) begin
       deq_valid_q <= want != '0;
       deq_q.stream <= pick_stream;
       deq_q.tc <= pick_tc[pick_stream];
+      deq_len_q <= qhead_q[pick_tc[pick_stream]].egress_len;
     end
   end
+
+  // shapers, charged at the dequeue
+  ct_cbs u_cbs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .now_i      (now_i),
+      .speed_i    (speed_q),
+      .cfg_i      (cbs_cfg_i),
+      .gate_i     (gate_now_i),
+      .backlog_i  (backlog_i),
+      .sel_valid_i(deq_fire),
+      .sel_tc_i   (deq_q.tc),
+      .sel_len_i  (deq_len_q),
+      .eligible_o (credit_ok),
+      .credit_o   (credit)
+  );
 
   // a dequeue is outstanding until its response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,6 +224,8 @@ module ct_scheduler
   `CT_ASSERT_HOLD(a_deq_hold, deq_valid_o, deq_ready_i, deq_o)
   `CT_ASSERT_KNOWN(a_deq_known, deq_valid_o)
   `CT_ASSERT(a_deq_head_valid, deq_valid_o |-> qhead_q[deq_o.tc].valid)
+  `CT_ASSERT(a_deq_len_head, deq_valid_o |-> (deq_len_q == qhead_q[deq_o.tc].egress_len))
+  `CT_ASSERT(a_shaped_pick_has_credit, (deq_load && want != '0) |-> credit_ok[pick_tc[pick_stream]])
   `CT_ASSERT(a_rsp_expected, rsp_valid_i |-> outstanding_q[rsp_stream_i])
   `CT_ASSERT(
       a_order_no_overflow,

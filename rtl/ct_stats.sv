@@ -21,10 +21,12 @@ module ct_stats
     input logic         [NUM_PORTS-1:0] enq_ev_i,
     input logic         [NUM_PORTS-1:0] qdrop_valid_i,
     input drop_reason_e [NUM_PORTS-1:0] qdrop_reason_i,
+    input tc_t          [NUM_PORTS-1:0] qdrop_tc_i,
 
     input logic [NUM_PORTS-1:0]      tx_express_i,
     input logic [NUM_PORTS-1:0]      tx_preempt_i,
     input len_t [NUM_PORTS-1:0][1:0] tx_bytes_i,
+    input tc_t  [NUM_PORTS-1:0][1:0] tx_class_i,
     input logic [NUM_PORTS-1:0]      learn_fail_i,
 
     input logic     psfp_ev_valid_i,
@@ -38,10 +40,10 @@ module ct_stats
     input  logic     sync_req_i,
     output logic     sync_done_o,
 
-    input  logic                        rd_en_i,
-    input  logic [PORT_W+CNT_IDX_W-1:0] rd_addr_i,
-    output cnt_t                        rd_data_o,
-    output logic                        init_done_o
+    input  logic                      rd_en_i,
+    input  logic [PORT_W+CNT_IDX_W:0] rd_addr_i,
+    output cnt_t                      rd_data_o,
+    output logic                      init_done_o
 );
 
   // a drop counter can see the ingress, decision and queue sources in one cycle
@@ -86,6 +88,11 @@ module ct_stats
   cnt_t rd_data_q;
   logic stream_init_done;
 
+  // per-class counters: completed copies in words 0 to 7, refused copies in words 8 to 15
+  logic [NUM_PORTS-1:0][NUM_CLASS_CNT-1:0][1:0] class_inc_d;
+  logic [NUM_PORTS-1:0][NUM_CLASS_CNT-1:0][1:0] class_inc_q;
+  cnt_t [NUM_PORTS-1:0][NUM_CLASS_CNT-1:0] class_q;
+
   // event decode
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -114,6 +121,31 @@ module ct_stats
 
       rx_byte_inc_d[port] = rx_frame_i[port] ? BYTE_INC_W'(rx_bytes_i[port]) : '0;
       tx_byte_inc_d[port] = BYTE_INC_W'(tx_bytes_i[port][0]) + BYTE_INC_W'(tx_bytes_i[port][1]);
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        class_inc_d[port][tc] =
+            2'(tx_express_i[port] && tx_class_i[port][0] == tc_t'(tc))
+            + 2'(tx_preempt_i[port] && tx_class_i[port][1] == tc_t'(tc));
+        class_inc_d[port][NUM_TC+tc] = 2'(qdrop_valid_i[port] && qdrop_tc_i[port] == tc_t'(tc));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_inc_q <= '0;
+      class_q     <= '0;
+    end else begin
+      class_inc_q <= class_inc_d;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int word = 0; word < NUM_CLASS_CNT; word++) begin
+          class_q[port][word] <= class_q[port][word] + CNT_W'(class_inc_q[port][word]);
+        end
+      end
     end
   end
 
@@ -150,7 +182,9 @@ module ct_stats
   // read port
   port_t rd_port;
   logic [CNT_IDX_W-1:0] rd_index;
+  logic rd_class;
 
+  assign rd_class = rd_addr_i[PORT_W+CNT_IDX_W];
   assign rd_port  = rd_addr_i[CNT_IDX_W+:PORT_W];
   assign rd_index = rd_addr_i[CNT_IDX_W-1:0];
 
@@ -159,6 +193,8 @@ module ct_stats
     if (!rst_ni) begin
       rd_data_q <= '0;
       high_q <= '0;
+    end else if (rd_en_i && rd_class) begin
+      rd_data_q <= class_q[rd_port][rd_index[$clog2(NUM_CLASS_CNT)-1:0]];
     end else if (rd_en_i) begin
       unique case (rd_index)
         CNT_RX_BYTES: begin
@@ -205,7 +241,8 @@ module ct_stats
   end
 
   `CT_ASSERT_KNOWN(a_rd_en_known, rd_en_i)
-  `CT_ASSERT(a_rd_index_range, rd_en_i |-> (32'(rd_index) < NUM_PORT_CNT))
+  `CT_ASSERT(a_rd_index_range,
+             rd_en_i |-> (32'(rd_index) < (rd_class ? NUM_CLASS_CNT : NUM_PORT_CNT)))
   `CT_ASSERT(a_dec_drop_reason, dec_drop_valid_i |-> (drop_counter(dec_drop_i.reason) != '0))
   `CT_ASSERT(a_pass_not_drop, !(dec_pass_valid_i && dec_drop_valid_i))
   `CT_ASSERT_KNOWN(a_events_known, {rx_frame_i, rx_drop_valid_i, dec_drop_valid_i,

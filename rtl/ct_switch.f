@@ -28,6 +28,7 @@ rtl/ct_queue_mgr.sv
 rtl/ct_gcl_phase.sv
 rtl/ct_gcl_engine.sv
 rtl/ct_gcl_tables.sv
+rtl/ct_cbs.sv
 rtl/ct_scheduler.sv
 rtl/ct_tx_edit.sv
 rtl/ct_tx_ctx.sv

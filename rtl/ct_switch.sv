@@ -60,6 +60,8 @@ module ct_switch
   logic commit_cancel;
   sched_cfg_t [1:0][NUM_PORTS-1:0] sched_cfg_bank;
   logic [NUM_PORTS-1:0] sched_written;
+  class_cfg_t [NUM_PORTS-1:0] class_cfg;
+  len_t [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu;
   logic [NUM_PORTS-1:0] gcl_tbl_written;
   logic [NUM_PORTS-1:0] gcl_rd_en;
   logic [NUM_PORTS-1:0] gcl_rd_bank;
@@ -153,6 +155,8 @@ module ct_switch
   logic [NUM_PORTS-1:0] enq_ev;
   logic [NUM_PORTS-1:0] qdrop_valid;
   drop_reason_e [NUM_PORTS-1:0] qdrop_reason;
+  tc_t [NUM_PORTS-1:0] qdrop_tc;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] backlog;
   logic [NUM_CTX-1:0] rd_valid;
   cell_t [NUM_CTX-1:0] rd_cell;
   logic [NUM_CTX-1:0] rd_urgent;
@@ -170,10 +174,11 @@ module ct_switch
   logic [NUM_PORTS-1:0] tx_express_ev;
   logic [NUM_PORTS-1:0] tx_preempt_ev;
   len_t [NUM_PORTS-1:0][1:0] tx_bytes;
+  tc_t [NUM_PORTS-1:0][1:0] tx_class;
 
   // statistics access
   logic cnt_rd_en;
-  logic [PORT_W+5-1:0] cnt_rd_addr;
+  logic [PORT_W+5:0] cnt_rd_addr;
   cnt_t cnt_rd_data;
 
   ct_rst_sync u_rst_sync (
@@ -220,6 +225,7 @@ module ct_switch
       .glob_cfg_o      (glob_cfg),
       .sched_cfg_bank_o(sched_cfg_bank),
       .sched_written_o (sched_written),
+      .class_cfg_o     (class_cfg),
       .ver_o           (oper_ver),
       .flip_o          (commit_flip),
       .commit_pending_o(commit_pending),
@@ -443,14 +449,20 @@ module ct_switch
       .init_done_o    (buf_init_done)
   );
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_max_sdu
+    assign max_sdu[port] = class_cfg[port].max_sdu;
+  end
+
   ct_queue_mgr u_queue_mgr (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .port_cfg_i    (port_cfg),
+      .max_sdu_i     (max_sdu),
       .enq_valid_i   (enq_valid),
       .enq_i         (enq),
       .enq_ready_o   (enq_ready),
       .qhead_o       (qhead),
+      .backlog_o     (backlog),
       .deq_valid_i   (deq_valid),
       .deq_i         (deq),
       .deq_ready_o   (deq_ready),
@@ -464,7 +476,8 @@ module ct_switch
       .free_ready_i  (q_free_ready),
       .enq_ev_o      (enq_ev),
       .qdrop_valid_o (qdrop_valid),
-      .qdrop_reason_o(qdrop_reason)
+      .qdrop_reason_o(qdrop_reason),
+      .qdrop_tc_o    (qdrop_tc)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx
@@ -488,6 +501,8 @@ module ct_switch
         .gcl_rd_bank_o   (gcl_rd_bank[port]),
         .gcl_rd_addr_o   (gcl_rd_addr[port]),
         .gcl_rd_data_i   (gcl_rd_data[port]),
+        .cbs_cfg_i       (class_cfg[port].shaper),
+        .backlog_i       (backlog[port]),
         .qhead_i         (qhead[port]),
         .deq_valid_o     (deq_valid[port]),
         .deq_o           (deq[port]),
@@ -517,7 +532,8 @@ module ct_switch
         .hold_o          (hold_o[port]),
         .tx_express_o    (tx_express_ev[port]),
         .tx_preempt_o    (tx_preempt_ev[port]),
-        .tx_bytes_o      (tx_bytes[port])
+        .tx_bytes_o      (tx_bytes[port]),
+        .tx_class_o      (tx_class[port])
     );
   end
 
@@ -535,9 +551,11 @@ module ct_switch
       .enq_ev_i        (enq_ev),
       .qdrop_valid_i   (qdrop_valid),
       .qdrop_reason_i  (qdrop_reason),
+      .qdrop_tc_i      (qdrop_tc),
       .tx_express_i    (tx_express_ev),
       .tx_preempt_i    (tx_preempt_ev),
       .tx_bytes_i      (tx_bytes),
+      .tx_class_i      (tx_class),
       .learn_fail_i    (learn_fail),
       .psfp_ev_valid_i (psfp_ev_valid),
       .psfp_ev_i       (psfp_ev),

@@ -28,6 +28,9 @@ module ct_tx_port
     output logic       [GCL_AW-1:0] gcl_rd_addr_o,
     input  gcl_entry_t              gcl_rd_data_i,
 
+    input cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg_i,
+    input logic     [     NUM_TC-1:0] backlog_i,
+
     input  qhead_t   [NUM_TC-1:0] qhead_i,
     output logic                  deq_valid_o,
     output deq_req_t              deq_o,
@@ -63,7 +66,8 @@ module ct_tx_port
 
     output logic       tx_express_o,
     output logic       tx_preempt_o,
-    output len_t [1:0] tx_bytes_o
+    output len_t [1:0] tx_bytes_o,
+    output tc_t  [1:0] tx_class_o
 );
 
   localparam int unsigned CTX_EXPRESS = 0;
@@ -133,6 +137,10 @@ module ct_tx_port
       .qhead_i        (qhead_i),
       .gate_open_i    (gate_ahead),
       .gate_close_ns_i(close_ahead),
+      .now_i          (now_i),
+      .cbs_cfg_i      (cbs_cfg_i),
+      .gate_now_i     (gate_now),
+      .backlog_i      (backlog_i),
       .ctx_free_i     (ctx_free),
       .frame_end_i    (frame_end),
       .deq_valid_o    (deq_valid_o),
@@ -187,6 +195,7 @@ module ct_tx_port
   assign tx_p_tvalid_o = tvalid[CTX_PREEMPT];
   assign tx_express_o  = frame_end[CTX_EXPRESS];
   assign tx_preempt_o  = frame_end[CTX_PREEMPT];
+  assign tx_class_o    = head_tc;
 
   `CT_ASSERT(a_no_tx_before_ready, !ready_i |-> (tx_e_tvalid_o == 1'b0 && tx_p_tvalid_o == 1'b0))
   `CT_ASSERT(a_one_read_data, (rd_data_valid_i != 2'b11))
