@@ -37,11 +37,13 @@ module ct_cbs
   typedef logic [ADV_W-1:0] adv_t;
   typedef logic [WIN_W-1:0] win_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MODE_HOLD,
-    MODE_RESTART,
+    MODE_SET,
     MODE_CAP,
-    MODE_CHARGE
+    MODE_CHARGE,
+    MODE_RESTART,
+    MODE_RESTART_CHARGE
   } mode_e;
 
   localparam credit_t CREDIT_BOUND = credit_t'(64'(1) << (CBS_LIMIT_W + CBS_FRAC_W + 1));
@@ -57,8 +59,8 @@ module ct_cbs
   speed_e speed1_q;
   cbs_cfg_t [NUM_SHAPERS-1:0] cfg1_q;
   logic [NUM_SHAPERS-1:0] enable1_q;
-  logic [NUM_SHAPERS-1:0] enable_prev_q;
-  tc_t [NUM_SHAPERS-1:0] tc_prev_q;
+  logic [NUM_SHAPERS-1:0] enable2_q;
+  tc_t [NUM_SHAPERS-1:0] tc2_q;
   logic [NUM_TC-1:0] gate1_q;
   logic [NUM_TC-1:0] backlog1_q;
   logic sel1_q;
@@ -108,8 +110,8 @@ module ct_cbs
       speed1_q      <= SPEED_10G;
       cfg1_q        <= '0;
       enable1_q     <= '0;
-      enable_prev_q <= '0;
-      tc_prev_q     <= '0;
+      enable2_q <= '0;
+      tc2_q     <= '0;
       gate1_q       <= '0;
       backlog1_q    <= '0;
       sel1_q        <= 1'b0;
@@ -122,8 +124,8 @@ module ct_cbs
       cfg1_q     <= cfg_i;
       enable1_q  <= enable;
       for (int s = 0; s < NUM_SHAPERS; s++) begin
-        enable_prev_q[s] <= enable1_q[s];
-        tc_prev_q[s]     <= cfg1_q[s].tc;
+        enable2_q[s] <= enable1_q[s];
+        tc2_q[s]     <= cfg1_q[s].tc;
       end
       gate1_q    <= gate_i;
       backlog1_q <= backlog_i;
@@ -153,8 +155,8 @@ module ct_cbs
       sel2_q     <= sel1_q;
       sel_tc2_q  <= sel_tc1_q;
       for (int s = 0; s < NUM_SHAPERS; s++) begin
-        restart2_q[s] <= (enable1_q[s] != enable_prev_q[s])
-            || (enable1_q[s] && cfg1_q[s].tc != tc_prev_q[s]);
+        restart2_q[s] <= (enable1_q[s] != enable2_q[s])
+            || (enable1_q[s] && cfg1_q[s].tc != tc2_q[s]);
       end
     end
   end
@@ -166,8 +168,8 @@ module ct_cbs
     win_t window_next;
     adv_t idle;
 
-    assign tc = cfg1_q[s].tc;
-    assign selected = sel2_q && sel_tc2_q == tc && enable1_q[s];
+    assign tc = tc2_q[s];
+    assign selected = sel2_q && sel_tc2_q == tc && enable2_q[s];
     assign sent = (window_q[s] < win_t'(adv2_q)) ? window_q[s] : win_t'(adv2_q);
     assign idle = adv2_q - adv_t'(sent);
     assign window_next = window_q[s] - sent;
@@ -184,7 +186,11 @@ module ct_cbs
         cap_hi3_q[s] <= 1'b0;
         idle3_q[s]   <= '0;
         wire3_q[s]   <= wire2_q;
-        if (restart2_q[s] || !enable1_q[s]) begin
+        // a frame selected in the cycle of a restart is charged from zero
+        if (restart2_q[s] && selected) begin
+          window_q[s] <= wire2_q;
+          mode3_q[s]  <= MODE_RESTART_CHARGE;
+        end else if (restart2_q[s] || !enable2_q[s]) begin
           window_q[s] <= '0;
           mode3_q[s]  <= restart2_q[s] ? MODE_RESTART : MODE_HOLD;
         end else if (selected) begin
@@ -256,6 +262,13 @@ module ct_cbs
           thr6_q[s]   <= charge5_q[s] - limit_of(cfg1_q[s].lo_credit);
           add6_q[s]   <= -charge5_q[s];
           limit6_q[s] <= -limit_of(cfg1_q[s].lo_credit);
+        end else if (mode5_q[s] == MODE_RESTART_CHARGE) begin
+          mode6_q[s]  <= MODE_SET;
+          limit6_q[s] <= (charge5_q[s] > limit_of(cfg1_q[s].lo_credit)) ?
+              -limit_of(cfg1_q[s].lo_credit) : -charge5_q[s];
+        end else if (mode5_q[s] == MODE_RESTART) begin
+          mode6_q[s]  <= MODE_SET;
+          limit6_q[s] <= '0;
         end else begin
           thr6_q[s]   <= thr5_q[s];
           add6_q[s]   <= inc5_q[s];
@@ -268,7 +281,7 @@ module ct_cbs
       logic at_or_above;
       at_or_above = $signed(credit_q[s]) >= $signed(thr6_q[s]);
       unique case (mode6_q[s])
-        MODE_RESTART: credit_d[s] = '0;
+        MODE_SET: credit_d[s] = limit6_q[s];
         MODE_CAP: credit_d[s] = at_or_above ? limit6_q[s] : credit_q[s] + add6_q[s];
         MODE_CHARGE: credit_d[s] = at_or_above ? credit_q[s] + add6_q[s] : limit6_q[s];
         default: credit_d[s] = credit_q[s];

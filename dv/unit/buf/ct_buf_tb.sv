@@ -118,10 +118,12 @@ module ct_buf_tb;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .port_cfg_i    (port_cfg),
+      .max_sdu_i     ('0),
       .enq_valid_i   (enq_valid),
       .enq_i         (enq),
       .enq_ready_o   (enq_ready),
       .qhead_o       (qhead),
+      .backlog_o     (),
       .deq_valid_i   (deq_valid),
       .deq_i         (deq),
       .deq_ready_o   (deq_ready),
@@ -135,7 +137,8 @@ module ct_buf_tb;
       .free_ready_i  (q_free_ready),
       .enq_ev_o      (enq_ev),
       .qdrop_valid_o (qdrop_valid),
-      .qdrop_reason_o(qdrop_reason)
+      .qdrop_reason_o(qdrop_reason),
+      .qdrop_tc_o    ()
   );
 
   // reference model

@@ -6,7 +6,7 @@
 extern "C" {
 #endif
 
-enum access { ACC_RW, ACC_RO, ACC_W1C, ACC_WO, ACC_VOLATILE, ACC_COUNTER };
+enum access { ACC_RW, ACC_RO, ACC_W1C, ACC_WO, ACC_VOLATILE, ACC_COUNTER, ACC_CLASS_COUNTER };
 
 struct reg {
   unsigned addr;
@@ -36,7 +36,7 @@ struct reg_field {
   unsigned mask;
 };
 
-#define MAX_REGS 512
+#define MAX_REGS 1024
 static struct reg regs[MAX_REGS];
 static int reg_count = -1;
 
@@ -114,9 +114,29 @@ static void build(void) {
       add(base + CT_PORT_CYCLE_EXT, CT_PORT_CYCLE_EXT_RESET, CT_PORT_CYCLE_EXT_NS_MASK, access);
       add(base + CT_PORT_HOLD_ADV, CT_PORT_HOLD_ADV_RESET, CT_PORT_HOLD_ADV_NS_MASK, access);
       add(base + CT_PORT_REL_ADV, CT_PORT_REL_ADV_RESET, CT_PORT_REL_ADV_NS_MASK, access);
+      add(base + CT_PORT_CBS_CTRL, CT_PORT_CBS_CTRL_RESET,
+          CT_PORT_CBS_CTRL_EN_MASK(0) | CT_PORT_CBS_CTRL_CLASS_MASK(0) |
+              CT_PORT_CBS_CTRL_EN_MASK(1) | CT_PORT_CBS_CTRL_CLASS_MASK(1),
+          access);
+      for (word = 0; word < 8; word++)
+        add(base + CT_PORT_MAX_SDU(word), CT_PORT_MAX_SDU_RESET, CT_PORT_MAX_SDU_BYTES_MASK,
+            access);
+      for (word = 0; word < CT_NUM_SHAPERS; word++) {
+        add(base + CT_PORT_CBS_IDLE(word), CT_PORT_CBS_IDLE_RESET, CT_PORT_CBS_IDLE_SLOPE_MASK,
+            access);
+        add(base + CT_PORT_CBS_SEND(word), CT_PORT_CBS_SEND_RESET, CT_PORT_CBS_SEND_SLOPE_MASK,
+            access);
+        add(base + CT_PORT_CBS_HI(word), CT_PORT_CBS_HI_RESET, CT_PORT_CBS_HI_BITS_MASK, access);
+        add(base + CT_PORT_CBS_LO(word), CT_PORT_CBS_LO_RESET, CT_PORT_CBS_LO_BITS_MASK, access);
+      }
     }
     for (counter = 0; counter < CT_CNT_NUM; counter++) {
       add(CT_CNT_ADDR(port, counter), 0, 0xffffffffu, ACC_COUNTER);
+      regs[reg_count - 1].port = port;
+      regs[reg_count - 1].index = counter;
+    }
+    for (counter = 0; counter < CT_CLASS_CNT_NUM; counter++) {
+      add(CT_CLASS_CNT_ADDR(port, counter), 0, 0xffffffffu, ACC_CLASS_COUNTER);
       regs[reg_count - 1].port = port;
       regs[reg_count - 1].index = counter;
     }

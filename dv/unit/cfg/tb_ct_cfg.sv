@@ -124,7 +124,7 @@ module tb_ct_cfg;
   tbl_rsp_t tbl_rsp = '0;
   cell_cnt_t free_count = CELL_CNT_W'(NUM_CELLS);
   logic cnt_rd_en;
-  logic [PORT_W+CNT_IDX_W-1:0] cnt_rd_addr;
+  logic [PORT_W+CNT_IDX_W:0] cnt_rd_addr;
   cnt_t cnt_rd_data = '0;
 
   always #5 clk = !clk;
@@ -150,6 +150,7 @@ module tb_ct_cfg;
   logic cancel_pulse;
   sched_cfg_t [1:0][NUM_PORTS-1:0] sched_bank;
   logic [NUM_PORTS-1:0] sched_written;
+  class_cfg_t [NUM_PORTS-1:0] class_cfg;
   int unsigned cancels = 0;
 
   always @(posedge clk) begin
@@ -184,6 +185,7 @@ module tb_ct_cfg;
       .commit_cancel_o (cancel_pulse),
       .sched_cfg_bank_o(sched_bank),
       .sched_written_o (sched_written),
+      .class_cfg_o     (class_cfg),
       .latent_error_i  (1'b0),
       .ver_busy_i     (ver_busy),
       .sync_req_o     (sync_req),
@@ -1006,6 +1008,52 @@ module tb_ct_cfg;
     apb_write(IRQ_STATUS, '1);
   endtask
 
+  // shaper and maximum SDU registers are staged and take effect at the flip
+  task automatic test_class_regs();
+    time_t effective;
+    bit arm_error;
+    logic [APB_AW-1:0] base;
+    base = APB_AW'('h1000 + 'h100 * 5);
+    apb_write(base + 'h2c, 32'hffff_ffff);
+    apb_expect(base + 'h2c, 32'h0000_7171);
+    apb_write(base + 'h2c, 32'h0000_1061);
+    apb_write(base + 'h4c, 32'hffff_f5ee);
+    apb_write(base + 'h60, 32'hff12_3456);
+    apb_write(base + 'h64, 32'h0065_4321);
+    apb_write(base + 'h78, 32'hfff8_0001);
+    apb_write(base + 'h7c, 32'h0004_0002);
+    apb_expect(base + 'h4c, 32'h0000_05ee);
+    apb_expect(base + 'h60, 32'h0012_3456);
+    apb_expect(base + 'h78, 32'h0008_0001);
+    apb_expect(base + 'h7c, 32'h0004_0002);
+    apb_expect(base + 'h2c + OPER, '0);
+    apb_expect(base + 'h4c + OPER, '0);
+    check(class_cfg[5] == '0, "operational class registers before the flip");
+    check(sched_written == '0, "class registers do not mark a list written");
+    arm_commit(now + 64'd30_000, 32'd0, effective, arm_error);
+    check(!arm_error, "class register commit arms");
+    apb_write(base + 'h60, 32'd5, 1'b1);
+    wait (flip);
+    @(posedge clk);
+    @(negedge clk);
+    check(class_cfg[5].shaper[0].enable && class_cfg[5].shaper[0].tc == 3'd6
+          && class_cfg[5].shaper[1].enable == 1'b0 && class_cfg[5].shaper[1].tc == 3'd1,
+          "shaper control operational at the flip");
+    check(class_cfg[5].max_sdu[3] == 12'h5ee && class_cfg[5].max_sdu[2] == '0,
+          "maximum SDU operational at the flip");
+    check(class_cfg[5].shaper[0].idle_slope == 24'h12_3456
+          && class_cfg[5].shaper[0].send_slope == 24'h65_4321
+          && class_cfg[5].shaper[1].hi_credit == 20'h8_0001
+          && class_cfg[5].shaper[1].lo_credit == 20'h4_0002, "shaper parameters at the flip");
+    check(class_cfg[4] == '0, "other ports unchanged");
+    wait_commit_idle(1000);
+    commit_locked_model = 0;
+    apb_expect(base + 'h2c + OPER, 32'h0000_1061);
+    apb_expect(base + 'h64 + OPER, 32'h0065_4321);
+    apb_expect(base + 'h64, 32'h0065_4321);
+    apb_write(IRQ_STATUS, '1);
+  endtask
+
   task automatic test_commit_time_step();
     time_t effective;
     bit arm_error;
@@ -1076,6 +1124,7 @@ module tb_ct_cfg;
     test_commit_error();
     test_commit_cancel();
     test_sched_regs();
+    test_class_regs();
     test_commit_time_step();
     test_commit_table_busy();
     check(sync_requests == flips, "one sync per flip");

@@ -56,7 +56,8 @@ module tb_ct_regs_h;
     ACC_W1C,
     ACC_WO,
     ACC_VOLATILE,
-    ACC_COUNTER
+    ACC_COUNTER,
+    ACC_CLASS_COUNTER
   } access_e;
 
   typedef enum int {
@@ -107,7 +108,7 @@ module tb_ct_regs_h;
   logic [TBL_INDEX_W-1:0] answer_index = '0;
   cell_cnt_t free_count = '1;
   logic cnt_rd_en;
-  logic [PORT_W+CNT_IDX_W-1:0] cnt_rd_addr;
+  logic [PORT_W+CNT_IDX_W:0] cnt_rd_addr;
   cnt_t cnt_rd_data = '0;
 
   always #5 clk = !clk;
@@ -410,6 +411,10 @@ module tb_ct_regs_h;
         ACC_VOLATILE: begin
           apb_read(APB_AW'(addr), data);
           check((data & ~mask) == '0, "volatile register within its mask");
+          apb_write(APB_AW'(addr), '0, 1'b1);
+        end
+        ACC_CLASS_COUNTER: begin
+          apb_expect(APB_AW'(addr), COUNTER_TAG | APB_DW'({1'b1, port_t'(port), CNT_IDX_W'(index)}));
           apb_write(APB_AW'(addr), '0, 1'b1);
         end
         default: begin

@@ -54,9 +54,11 @@ module tb_ct_stats;
   logic [NUM_PORTS-1:0] tx_express = '0;
   logic [NUM_PORTS-1:0] tx_preempt = '0;
   len_t [NUM_PORTS-1:0][1:0] tx_bytes = '0;
+  tc_t [NUM_PORTS-1:0][1:0] tx_class = '0;
+  tc_t [NUM_PORTS-1:0] qdrop_tc = '0;
   logic [NUM_PORTS-1:0] learn_fail = '0;
   logic rd_en = 1'b0;
-  logic [PORT_W+CNT_IDX_W-1:0] rd_addr = '0;
+  logic [PORT_W+CNT_IDX_W:0] rd_addr = '0;
   cnt_t rd_data;
   logic init_done;
   logic psfp_valid = 1'b0;
@@ -89,9 +91,11 @@ module tb_ct_stats;
       .enq_ev_i        (enq_ev),
       .qdrop_valid_i   (qdrop_valid),
       .qdrop_reason_i  (qdrop_reason),
+      .qdrop_tc_i      (qdrop_tc),
       .tx_express_i    (tx_express),
       .tx_preempt_i    (tx_preempt),
       .tx_bytes_i      (tx_bytes),
+      .tx_class_i      (tx_class),
       .learn_fail_i    (learn_fail),
       .psfp_ev_valid_i (psfp_valid),
       .psfp_ev_i       (psfp),
@@ -119,7 +123,9 @@ module tb_ct_stats;
   cnt_t model[NUM_PORTS][NUM_PORT_CNT];
   logic [63:0] model_bytes[NUM_PORTS][2];
   cnt_t model_high[NUM_PORTS][2];
+  cnt_t model_class[NUM_PORTS][NUM_CLASS_CNT];
   int unsigned collisions = 0;
+  int unsigned class_reads = 0;
 
   // per-stream counters in the order of stream_cnt_t from its low end
   typedef cnt_t stream_model_t[6];
@@ -181,6 +187,9 @@ module tb_ct_stats;
       tx_preempt[port] = ($urandom_range(99) < density);
       tx_bytes[port][0] = ($urandom_range(99) < density) ? len_t'($urandom) : '0;
       tx_bytes[port][1] = ($urandom_range(99) < density) ? len_t'($urandom) : '0;
+      tx_class[port][0] = tc_t'($urandom);
+      tx_class[port][1] = tc_t'($urandom);
+      qdrop_tc[port] = tc_t'($urandom);
       learn_fail[port] = ($urandom_range(99) < density);
     end
     dec_drop_valid  = ($urandom_range(99) < density);
@@ -209,8 +218,15 @@ module tb_ct_stats;
       if (rx_drop_valid[port]) model[port][reason_counter(rx_drop_reason[port])]++;
       if (enq_ev[port]) model[port][TX_ENQUEUED]++;
       if (qdrop_valid[port]) model[port][reason_counter(qdrop_reason[port])]++;
-      if (tx_express[port]) model[port][TX_EXPRESS]++;
-      if (tx_preempt[port]) model[port][TX_PREEMPT]++;
+      if (tx_express[port]) begin
+        model[port][TX_EXPRESS]++;
+        model_class[port][tx_class[port][0]]++;
+      end
+      if (tx_preempt[port]) begin
+        model[port][TX_PREEMPT]++;
+        model_class[port][tx_class[port][1]]++;
+      end
+      if (qdrop_valid[port]) model_class[port][NUM_TC+int'(qdrop_tc[port])]++;
       model_bytes[port][1] += 64'(tx_bytes[port][0]) + 64'(tx_bytes[port][1]);
       if (learn_fail[port]) model[port][LEARN_FAIL]++;
     end
@@ -238,7 +254,7 @@ module tb_ct_stats;
                               output cnt_t value);
     @(negedge clk);
     rd_en   = 1'b1;
-    rd_addr = {port_t'(port), CNT_IDX_W'(index)};
+    rd_addr = {1'b0, port_t'(port), CNT_IDX_W'(index)};
     @(negedge clk);
     rd_en   = 1'b0;
     rd_addr = $urandom;
@@ -272,6 +288,22 @@ module tb_ct_stats;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < NUM_PORT_CNT; index++) begin
         read_expect(port, index);
+      end
+      for (int word = 0; word < NUM_CLASS_CNT; word++) begin
+        cnt_t value;
+        @(negedge clk);
+        rd_en   = 1'b1;
+        rd_addr = {1'b1, port_t'(port), CNT_IDX_W'(word)};
+        @(negedge clk);
+        rd_en   = 1'b0;
+        rd_addr = '0;
+        value   = rd_data;
+        if (value !== model_class[port][word]) begin
+          $error("class counter port %0d word %0d = %0d, expected %0d", port, word, value,
+                 model_class[port][word]);
+          errors++;
+        end
+        class_reads++;
       end
     end
   endtask
@@ -334,6 +366,7 @@ module tb_ct_stats;
       end
       model_bytes[port] = '{0, 0};
       model_high[port] = '{0, 0};
+      for (int word = 0; word < NUM_CLASS_CNT; word++) model_class[port][word] = '0;
     end
     foreach (model_stream[stream]) model_stream[stream] = '{default: 0};
 
@@ -414,9 +447,10 @@ module tb_ct_stats;
     check(rd_data === held, "read data holds");
     check_all();
 
+    check(class_reads > 0, "per-class counters read");
     if (errors == 0) begin
-      $display("PASS tb_ct_stats (%0d collisions, %0d stream events, %0d stream reads)", collisions,
-               stream_events, stream_reads);
+      $display("PASS tb_ct_stats (%0d collisions, %0d stream events, %0d stream reads, %0d class reads)",
+               collisions, stream_events, stream_reads, class_reads);
     end else begin
       $display("FAIL tb_ct_stats: %0d errors", errors);
     end

@@ -28,13 +28,25 @@ run_one() {
 
 obj="$build/scheduler"
 if ! verilator "${flags[@]}" --top-module tb_scheduler --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_scheduler.sv dv/unit/tx/tb_scheduler.sv >"$obj.build.log" 2>&1; then
+  rtl/ct_pkg.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv dv/unit/tx/tb_scheduler.sv >"$obj.build.log" 2>&1; then
   tail -n 20 "$obj.build.log"
   echo "BUILD FAILED"
   exit 2
 fi
 for seed in 1 2; do
   run_one "scheduler seed $seed" "$obj/scheduler.$seed.log" \
+    "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+done
+
+obj="$build/cbs"
+if ! verilator "${flags[@]}" --top-module tb_cbs --Mdir "$obj" \
+  rtl/ct_pkg.sv rtl/ct_cbs.sv dv/unit/tx/tb_cbs.sv >"$obj.build.log" 2>&1; then
+  tail -n 20 "$obj.build.log"
+  echo "BUILD FAILED"
+  exit 2
+fi
+for seed in 1 2 3; do
+  run_one "cbs seed $seed" "$obj/cbs.$seed.log" \
     "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
 done
 
@@ -69,7 +81,7 @@ done
 for port in "${ports[@]}"; do
   obj="$build/port$port"
   if ! verilator "${flags[@]}" --top-module tb_tx_port -GPORT="$port" --Mdir "$obj" \
-    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_engine.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv \
+    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_engine.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv \
     rtl/ct_tx_ctx.sv rtl/ct_tx_port.sv \
     dv/unit/tx/tb_tx_port.sv >"$obj.build.log" 2>&1; then
     tail -n 20 "$obj.build.log"

@@ -5,6 +5,7 @@ module tb_scheduler;
   localparam int unsigned TRIALS = 4000;
   localparam int unsigned SETTLE = 3;
   localparam int unsigned WAIT_LIMIT = 6;
+  localparam longint ONE_BIT = longint'(1) << CBS_FRAC_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +22,10 @@ module tb_scheduler;
   logic deq_ready = 1'b0;
   logic rsp_valid = 1'b0;
   logic rsp_stream = 1'b0;
+  time_t now = '0;
+  cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg = '0;
+  logic [NUM_TC-1:0] backlog = '0;
+  longint cycle = 0;
 
   int errors = 0;
   int picks = 0;
@@ -28,6 +33,11 @@ module tb_scheduler;
   int guard_limited = 0;
 
   always #(CLK_HALF_NS) clk = !clk;
+
+  always @(posedge clk) begin
+    now   <= now + time_t'(2 * CLK_HALF_NS);
+    cycle <= cycle + 1;
+  end
 
   ct_scheduler dut (
       .clk_i          (clk),
@@ -38,6 +48,10 @@ module tb_scheduler;
       .qhead_i        (qhead),
       .gate_open_i    (gate_open),
       .gate_close_ns_i(gate_close_ns),
+      .now_i          (now),
+      .cbs_cfg_i      (cbs_cfg),
+      .gate_now_i     (gate_open),
+      .backlog_i      (backlog),
       .ctx_free_i     (ctx_free),
       .frame_end_i    (frame_end),
       .deq_valid_o    (deq_valid),
@@ -211,6 +225,101 @@ module tb_scheduler;
     frame_end = '0;
   endtask
 
+  // one request on the express stream, taken and finished at once; returns the class or -1
+  task automatic take_one(output int tc, output longint at);
+    int waited;
+    ctx_free[0] = 1'b1;
+    waited = 0;
+    while (!deq_valid && waited < WAIT_LIMIT + 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    tc = deq_valid ? int'(deq.tc) : -1;
+    at = cycle;
+    if (!deq_valid) begin
+      ctx_free = '0;
+      @(negedge clk);
+      return;
+    end
+    deq_ready = 1'b1;
+    @(negedge clk);
+    deq_ready  = 1'b0;
+    ctx_free   = '0;
+    rsp_valid  = 1'b1;
+    rsp_stream = 1'b0;
+    @(negedge clk);
+    rsp_valid = 1'b0;
+    frame_end[0] = 1'b1;
+    @(negedge clk);
+    frame_end = '0;
+  endtask
+
+  // Class 6 is shaped to a tenth of a 1G port and class 3 is not. After class 6 sends one
+  // 500-byte frame, class 3 takes the stream until the credit of class 6 is back to zero, which
+  // takes the wire time W plus S * W / I.
+  task automatic shaped();
+
+    longint idle;
+    longint wire_time;
+    longint first;
+    longint again;
+    longint expected;
+    longint at;
+    longint rise;
+    int tc;
+    int lower;
+    speed = SPEED_1G;
+    tc_preempt = '0;
+    qhead = '0;
+    gate_open = '1;
+    gate_close_ns = '1;
+    for (int c = 3; c <= 6; c += 3) begin
+      qhead[c].valid = 1'b1;
+      qhead[c].egress_len = len_t'(500);
+    end
+    backlog[3] = 1'b1;
+    idle = ONE_BIT / 10;
+    wire_time = 8 * (500 + 24);
+    cbs_cfg[0] = '{
+        enable: 1'b1,
+        tc: 3'd6,
+        idle_slope: CBS_SLOPE_W'(idle),
+        send_slope: CBS_SLOPE_W'(ONE_BIT - idle),
+        hi_credit: CBS_LIMIT_W'(50_000),
+        lo_credit: CBS_LIMIT_W'(50_000)
+    };
+    repeat (20) @(negedge clk);
+    // the credit grows from the cycle its queue is seen to hold a frame until the selection
+    backlog[6] = 1'b1;
+    rise = cycle;
+    take_one(tc, first);
+    if (tc != 6) fail($sformatf("shaped class with zero credit not taken first (class %0d)", tc));
+    lower = 0;
+    again = -1;
+    expected = (wire_time + ((ONE_BIT - idle) * wire_time + idle - 1) / idle) / (2 * CLK_HALF_NS)
+        - (first + 1 - rise);
+    while (cycle - first < expected + 200) begin
+      take_one(tc, at);
+      if (tc == 6) begin
+        again = at;
+        break;
+      end
+      if (tc == 3) lower++;
+      else fail($sformatf("class %0d taken while class 3 waits", tc));
+    end
+    if (again < 0) fail("shaped class never taken again");
+    else if (again - first < expected - 2 || again - first > expected + 30) begin
+      fail($sformatf("shaped class taken again after %0d cycles, credit model %0d", again - first,
+                     expected));
+    end
+    if (lower < 100) fail($sformatf("only %0d frames of the lower class meanwhile", lower));
+    $display("shaped: class 6 again after %0d cycles (model %0d), %0d frames of class 3 between",
+             again - first, expected, lower);
+    cbs_cfg = '0;
+    backlog = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -234,6 +343,7 @@ module tb_scheduler;
       trial($urandom_range(1), -1);
       if (i % 100 == 0) stream_change();
     end
+    shaped();
     if (errors == 0 && picks > TRIALS / 2 && guard_limited > 0) begin
       $display(
           "PASS tx scheduler seed %0d: %0d picks, %0d with nothing eligible, %0d guard-band skips",

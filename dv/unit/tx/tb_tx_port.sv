@@ -117,6 +117,8 @@ module tb_tx_port;
       .gcl_rd_bank_o  (gcl_rd_bank),
       .gcl_rd_addr_o  (gcl_rd_addr),
       .gcl_rd_data_i  (gcl_rd_data),
+      .cbs_cfg_i      ('0),
+      .backlog_i      ('0),
       .qhead_i        (qhead),
       .deq_valid_o    (deq_valid),
       .deq_o          (deq),
