@@ -1168,10 +1168,14 @@ cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 
 Every product and sum is exact, so no credit is lost to rounding, and the only rounding is
 the ceiling in ``W``. A queue holds a frame from the cycle after the frame's admission
-until the cycle of its selection. Gate ``c`` is the gate state of the port's list at the
-block time of the cycle, as used for the start check (see `Gates and hold at the port`_).
-The gate and queue states reach the shaper up to 3 cycles late, and the credit reaches the
-choice 2 cycles after it is computed.
+until the cycle after its selection. Gate ``c`` in cycle ``k`` is the state of the port's
+list at ``now(k - 1)``, as the start check sees it (see `Gates and hold at the port`_). A credit above ``Hc`` (after a commit that lowers ``H``) is held while the
+class's queue is empty and brought down to ``Hc`` in the first cycle of rule 3.
+
+The shaper runs the rules of cycle ``k`` in a pipeline and holds their result from cycle
+``k + 7`` on, and the choice sees that credit in the same cycle. So that a selection is
+never made against a credit that does not yet count it, a class whose frame was selected
+in cycle ``k`` is not chosen again in cycles ``k + 1`` to ``k + 6``.
 
 Rule 1 spends the credit of the whole frame at the selection and rule 2 holds the credit
 during the frame's wire time, so the credit after the window equals that of the continuous
@@ -1184,14 +1188,16 @@ accruing credit again before its own transmission has ended.
 Timing of the choice
 ^^^^^^^^^^^^^^^^^^^^
 
-A frame of a shaped class whose other conditions for the choice hold is selected within 4
-cycles after the first cycle whose credit is zero or more. The credit it gains in those
-cycles carries over, so the delay does not lower the long-term rate. On a stream that is
-idle at the selection, with its gate open, its MAC ready and no other context reading
-cells, the first beat of the frame becomes valid 10 to 16 cycles after the selection. A
-reference model that places each selection at its first beat minus 13 cycles therefore
-predicts every credit value to within ``I * 12.5`` units of 2\ :sup:`-20` bit, and every
-start of a backlogged shaped class on an otherwise idle port to within 8 cycles.
+When the rules make the credit of a waiting class zero or more in cycle ``k``, and every
+other condition for its choice holds, the frame is selected in cycle ``k + 8``, or later
+while the queue manager serves other ports first. The credit it gains in those cycles
+carries over, so the delay does not lower the long-term rate: a backlogged class sends on
+average one frame every ``W * P / I`` ns when its frames all have wire time ``W``. On a
+stream that is idle at the selection, with its gate open, its MAC ready and no other
+context reading cells, the first beat of the frame becomes valid 9 to 16 cycles after
+the selection. A reference model that places each selection 12 cycles before the frame's
+first beat therefore places it within 4 cycles, and it predicts the start of each frame of
+a backlogged shaped class on an otherwise idle port to within 16 cycles.
 
 The choice is made ahead of the start, when the stream's egress context can take a frame
 (see `Gates and hold at the port`_). A shaped class whose credit turns positive after a
@@ -1201,11 +1207,12 @@ Commits and time steps
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The shaper registers are scheduling settings and act from the operational bank when they
-are used. At a flip, a shaper whose enable bit or class in PORT_CBS_CTRL changes restarts
-with ``C = 0`` and ``Wr = 0``. Every other shaper keeps its credit and window, and its new
-slopes and limits apply from the cycle after the flip: the new ``Hc`` at the next
-application of rule 3, and the new ``Lc`` at the next selection. A time step does not
-change any credit. The cycle in which the block time jumps counts no time, and the gates
+are used. A shaper whose enable bit or class in PORT_CBS_CTRL changes at a flip restarts.
+In the cycle of the restart ``C`` and ``Wr`` become 0 and no other rule runs, except that
+a frame of the new class selected in that cycle is charged by rule 1 from ``C = 0``. Every
+other shaper keeps its credit and window. Because the pipeline reads the parameters when
+each stage runs, new slopes and limits apply to the rules of cycles from 4 cycles before
+the flip on, rather than exactly from the flip. A time step does not change any credit. The cycle in which the block time jumps counts no time, and the gates
 closed by the restart of the port's list (see `Time steps`_) freeze the credit until the
 list runs again.
 

@@ -241,7 +241,14 @@ seeds.
    * - tx
      - ``tb_scheduler``
      - strict priority per stream, the wait of a class that changes stream, the
-       guard-band compare at the close time
+       guard-band compare at the close time, a shaped class skipped for a lower one until
+       its credit is back at zero, against the credit rules
+   * - tx
+     - ``tb_cbs``
+     - the credit of both shapers of a port compared every cycle with a reference of the
+       credit rules over random gates, queues, selections, lengths, speeds and time steps,
+       the rate of a backlogged class at four speeds against ``W * P / I``, and the burst
+       after the credit reaches the high limit
    * - tx
      - ``tb_gcl_engine``
      - the list engine against an independent timeline model: gate states and segments,
@@ -279,8 +286,8 @@ seeds.
        arm error, cancel, locking, time steps
    * - cfg
      - ``tb_ct_stats``
-     - simultaneous events on every counter source against an exact model, wrap, read
-       latency
+     - simultaneous events on every counter source against an exact model, the
+       per-class counters, wrap, read latency
    * - cfg
      - ``tb_ct_regs_h``
      - ``sw/ct_regs.h`` against the RTL and ``ct_pkg``: addresses, resets, masks, access
@@ -355,10 +362,10 @@ specification already gives for them.
    * - gcl_commit_long_head
      - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
        instead of blocking its class under the new, shorter window (DR-15), once the
-       per-class maximum SDU has registers
+       maximum SDU is checked at the queue head as well as at admission
    * - cbs_bandwidth, cbs_burst
      - a backlogged shaped class sends at its idle slope, and its burst after a blocked
-       interval matches the credit model, once the shapers have registers
+       interval matches the credit model
    * - rcvy_commit_in_flight
      - a frame of a changed stream in flight across the commit uses the old recovery
        state, and new-version frames start from reset (DR-16)

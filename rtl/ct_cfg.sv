@@ -643,12 +643,16 @@ module ct_cfg
   end
 
   assign cnt_rd_en_o = capture && !pwrite_i && (sel_d.id inside {REG_COUNTER, REG_CLASS_COUNTER});
-  assign cnt_rd_addr_o = {
-    sel_d.id == REG_CLASS_COUNTER, sel_d.port, paddr_i[BYTE_SEL_W+:CNT_IDX_W]
-  };
+  // a port's per-class block is 16 words, so its word index is one bit narrower
+  always_comb begin
+    cnt_rd_addr_o = {1'b0, sel_d.port, paddr_i[BYTE_SEL_W+:CNT_IDX_W]};
+    if (sel_d.id == REG_CLASS_COUNTER) begin
+      cnt_rd_addr_o = {1'b1, sel_d.port, 1'b0, paddr_i[BYTE_SEL_W+:CNT_IDX_W-1]};
+    end
+  end
 
   // the counter block answers one cycle after the capture
-  assign prdata_o = counter_read_q ? cnt_rd_data_i : rd_data_q;
+  assign prdata_o  = counter_read_q ? cnt_rd_data_i : rd_data_q;
   assign pslverr_o = access && error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -42,8 +42,8 @@ fail, are listed under known issues.
 | filtering and policing | stream filters with maximum SDU and oversize blocking, 256 stream gates with lists from a shared pool of 1,024 entries and internal priority values, 512 two-rate three-color meters (color aware, coupling, drop on yellow, mark all red), per-stream filter counters |
 | replication and elimination | sequence generation for 1,024 streams, splitting to a port set, sequence recovery (vector with a history of 1 to 32, match), reset timeout, latent error detection, recovery counters, separate recovery states for streams changed by a commit |
 | buffer and queues | 4,096 cells with even write and odd read slots, linked free list with one-write splice, frame table by head cell, 64 queues with head caches, multicast reference counts, per-queue and per-port admission |
-| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, strict priority per stream, per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
-| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel, per-port counters with 64-bit byte counters, interrupt |
+| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, two credit-based shapers per port (idle and send slopes, high and low credit, credit frozen while the class gate is closed), strict priority among eligible classes per stream, per-class maximum SDU at admission (DROP_OVERRUN), per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
+| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel, per-port counters with 64-bit byte counters, per-port and per-class transmit and drop counters, interrupt |
 
 ## Building and testing
 
@@ -90,9 +90,10 @@ finish (one ran out of memory, one was stopped), so no figure of the present tre
 
 Each line gives the issue and its reason.
 
-- Credit-based shapers are not built. There was no time to specify their units and rounding and to test them.
-- The per-class maximum SDU (DROP_OVERRUN) is not built, so a frame longer than every window of its class blocks its queue.
-- Per-port, per-class transmit counters are not built, because the transmit events carry no class.
+- The per-class maximum SDU is checked at admission only. A frame admitted before a commit that lowers the limit or shortens its class's windows is not checked again at the head of its queue, so it can still block that queue (the head check of DR-15 is not built).
+- A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
+- New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
+- The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
