@@ -105,18 +105,18 @@ module ct_cbs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now1_q        <= '0;
-      now_prev_q    <= '0;
-      speed1_q      <= SPEED_10G;
-      cfg1_q        <= '0;
-      enable1_q     <= '0;
-      enable2_q <= '0;
-      tc2_q     <= '0;
-      gate1_q       <= '0;
-      backlog1_q    <= '0;
-      sel1_q        <= 1'b0;
-      sel_tc1_q     <= '0;
-      sel_len1_q    <= '0;
+      now1_q     <= '0;
+      now_prev_q <= '0;
+      speed1_q   <= SPEED_10G;
+      cfg1_q     <= '0;
+      enable1_q  <= '0;
+      enable2_q  <= '0;
+      tc2_q      <= '0;
+      gate1_q    <= '0;
+      backlog1_q <= '0;
+      sel1_q     <= 1'b0;
+      sel_tc1_q  <= '0;
+      sel_len1_q <= '0;
     end else begin
       now1_q     <= now_i;
       now_prev_q <= now1_q;
@@ -263,9 +263,12 @@ module ct_cbs
           add6_q[s]   <= -charge5_q[s];
           limit6_q[s] <= -limit_of(cfg1_q[s].lo_credit);
         end else if (mode5_q[s] == MODE_RESTART_CHARGE) begin
-          mode6_q[s]  <= MODE_SET;
-          limit6_q[s] <= (charge5_q[s] > limit_of(cfg1_q[s].lo_credit)) ?
-              -limit_of(cfg1_q[s].lo_credit) : -charge5_q[s];
+          mode6_q[s] <= MODE_SET;
+          limit6_q[s] <= (charge5_q[s] > limit_of(
+              cfg1_q[s].lo_credit
+          )) ? -limit_of(
+              cfg1_q[s].lo_credit
+          ) : -charge5_q[s];
         end else if (mode5_q[s] == MODE_RESTART) begin
           mode6_q[s]  <= MODE_SET;
           limit6_q[s] <= '0;

@@ -492,7 +492,9 @@ module ct_cfg
   sched_cfg_t [NUM_PORTS-1:0] sched_admin;
   sched_cfg_t [NUM_PORTS-1:0] sched_oper;
   logic [NUM_PORTS-1:0] sched_written_q;
-  class_cfg_t [1:0][NUM_PORTS-1:0] class_bank_q;
+  cbs_cfg_t [1:0][NUM_PORTS-1:0][NUM_SHAPERS-1:0] cbs_bank_q;
+  len_t [1:0][NUM_PORTS-1:0][NUM_TC-1:0] sdu_bank_q;
+  class_cfg_t class_written;
   class_cfg_t [NUM_PORTS-1:0] class_admin;
   class_cfg_t [NUM_PORTS-1:0] class_oper;
 
@@ -775,18 +777,31 @@ module ct_cfg
 
   assign sched_cfg_bank_o = sched_bank_q;
 
-  // per-class registers, banked the same way
-  assign class_oper = class_bank_q[ver_o];
-  assign class_admin = class_bank_q[!ver_o];
+  // per-class registers, banked the same way, with the shapers and the SDU limits in two
+  // arrays so that each stays a flip-flop array under 4,096 bits
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_class
+    assign class_oper[port] = '{
+            shaper: cbs_bank_q[ver_o][port],
+            max_sdu: sdu_bank_q[ver_o][port]
+        };
+    assign class_admin[port] = '{
+            shaper: cbs_bank_q[!ver_o][port],
+            max_sdu: sdu_bank_q[!ver_o][port]
+        };
+  end
+
+  assign class_written = class_write(class_admin[sel_q.port], sel_q.id, sel_q.word, pwdata_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      class_bank_q <= '0;
+      cbs_bank_q <= '0;
+      sdu_bank_q <= '0;
     end else if (sync_req_o) begin
-      class_bank_q[!ver_o] <= class_oper;
+      cbs_bank_q[!ver_o] <= cbs_bank_q[ver_o];
+      sdu_bank_q[!ver_o] <= sdu_bank_q[ver_o];
     end else if (write && !sel_q.oper && class_reg(sel_q.id)) begin
-      class_bank_q[!ver_o][sel_q.port] <=
-          class_write(class_admin[sel_q.port], sel_q.id, sel_q.word, pwdata_i);
+      cbs_bank_q[!ver_o][sel_q.port] <= class_written.shaper;
+      sdu_bank_q[!ver_o][sel_q.port] <= class_written.max_sdu;
     end
   end
 
@@ -904,8 +919,10 @@ module ct_cfg
   `CT_ASSERT(a_banks_equal_after_sync, sync_req_o |=> (port_bank_q[0] == port_bank_q[1]))
   `CT_ASSERT(a_sched_banks_equal_after_sync, sync_req_o |=> (sched_bank_q[0] == sched_bank_q[1]))
   `CT_ASSERT(a_sched_admin_locked, (commit_locked && !sync_req_o) |=> $stable(sched_bank_q))
-  `CT_ASSERT(a_class_banks_equal_after_sync, sync_req_o |=> (class_bank_q[0] == class_bank_q[1]))
-  `CT_ASSERT(a_class_admin_locked, (commit_locked && !sync_req_o) |=> $stable(class_bank_q))
+  `CT_ASSERT(a_class_banks_equal_after_sync,
+             sync_req_o |=> (cbs_bank_q[0] == cbs_bank_q[1] && sdu_bank_q[0] == sdu_bank_q[1]))
+  `CT_ASSERT(a_class_admin_locked, (commit_locked && !sync_req_o) |=> ($stable(cbs_bank_q)
+                                   && $stable(sdu_bank_q)))
   `CT_ASSERT(a_class_oper_at_flip, !flip_o |=> $stable(class_oper))
   `CT_ASSERT(a_sync_while_locked, sync_req_o |-> commit_syncing)
   `CT_ASSERT(a_counter_read_in_capture, cnt_rd_en_o |-> capture)
