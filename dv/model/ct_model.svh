@@ -307,7 +307,7 @@ class ct_model;
   // time and commit
   function void advance_time(longint now);
     if (now > now_ns) now_ns = now;
-    if (armed && now_ns >= longint'(effective)) flip();
+    if (armed && 64'(now_ns) >= effective) flip();
     tsn.advance(now_ns);
   endfunction
 
@@ -352,7 +352,7 @@ class ct_model;
     arm_ns     = now;
     arm_failed = 0;
     target     = now + longint'(COMMIT_LEAD_NS);
-    if (longint'(commit_time) >= target) begin
+    if (commit_time >= 64'(target)) begin
       effective = commit_time;
     end else if (commit_cycle == 0) begin
       last_arm_error = 1;
