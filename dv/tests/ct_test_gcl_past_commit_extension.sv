@@ -12,6 +12,7 @@ task automatic test_gcl_past_commit_extension();
   longint grid;
   longint target;
   longint cycle_ns;
+  longint back;
   longint last_start;
   longint unsigned opened;
 
@@ -46,8 +47,15 @@ task automatic test_gcl_past_commit_extension();
     // the same offset into an old cycle, far ahead (round 1) or too near (round 2)
     target = grid + ((block_now + ((round == 1) ? 40_000 : 12_000) - grid) / CYCLE_NS) * CYCLE_NS
         + INTO_CYCLE_NS;
+    // COMMIT_TIME is unsigned, so the past time goes at most back to zero
     cycle_ns = (round == 1) ? 50_000 : 20_000;
-    sched_arm(target - 5 * cycle_ns, cycle_ns);
+    back = target / cycle_ns;
+    if (back > 5) back = 5;
+    if (back == 0) begin
+      tb_error($sformatf("round %0d: no commit time in the past before %0d", round, target));
+      break;
+    end
+    sched_arm(target - back * cycle_ns, cycle_ns);
     if (sched_effective_ns != target) begin
       tb_error($sformatf("round %0d: effective time %0d, intended %0d", round, sched_effective_ns,
                          target));
