@@ -1,10 +1,11 @@
-// Class 0 streams long frames under an old schedule with every gate open. The new list opens
-// only class 7 first, so no class 0 frame may run past the effective time and the waiting
-// class 7 frame starts at it. The first round starts from no list, the second from an open list.
+// Class 0 streams long frames up to a commit whose new list opens only class 7 first, so no
+// class 0 frame may run past the effective time. The first round starts from no list, where
+// class 7 is open before the effective time and its frame leaves at once. The second round starts
+// from a list that keeps class 7 closed, so its frame waits and starts at the effective time.
 task automatic test_gcl_commit_guard_band();
   localparam longint CYCLE_NS = 100_000;
   localparam longint EXPRESS_NS = 10_000;
-  ct_gcl open_list;
+  ct_gcl old_list;
   ct_gcl new_list;
   int unsigned waiting[NUM_PORTS];
   longint effective;
@@ -13,9 +14,9 @@ task automatic test_gcl_commit_guard_band();
   commit();
   for (int round = 0; round < 2; round++) begin
     if (round == 1) begin
-      open_list = new(7_777, 0);
-      open_list.add(GCL_SET_GATES, 8'hff, 7_777);
-      for (int port = 0; port < NUM_PORTS; port++) gcl_write(port, open_list);
+      old_list = new(7_777, 0);
+      old_list.add(GCL_SET_GATES, 8'h7f, 7_777);
+      for (int port = 0; port < NUM_PORTS; port++) gcl_write(port, old_list);
       sched_commit_at(block_now + 20_000);
     end
     new_list = new(CYCLE_NS, 0);
@@ -37,7 +38,15 @@ task automatic test_gcl_commit_guard_band();
     wait_until_ns(effective + EXPRESS_NS);
     sched_check_all_starts();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      sched_expect_first(waiting[port], effective, $sformatf("round %0d port %0d", round, port));
+      if (round == 1) begin
+        sched_expect_first(waiting[port], effective, $sformatf("round 1 port %0d", port));
+      end else if (!sched_seen.exists(waiting[port])) begin
+        tb_error($sformatf("round 0 port %0d: class 7 frame %0d never started", port,
+                           waiting[port]));
+      end else if (sched_seen[waiting[port]].valid_cycle >= cycle_at(effective)) begin
+        tb_error($sformatf("round 0 port %0d: class 7 frame %0d waited for the commit", port,
+                           waiting[port]));
+      end
     end
     sched_commit_done();
   end
