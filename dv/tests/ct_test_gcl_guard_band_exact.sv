@@ -36,6 +36,9 @@ task automatic test_gcl_guard_band_exact();
   start = sched_phase_time(block_now + 30_000 + SHORT_AT) - SHORT_AT;
   sched_arm(start, 0);
 
+  // before the flip every gate is open and the forwarding entries are not yet in force
+  wait_until_ns(sched_effective_ns + 1_000);
+
   // even rounds send the exact fit, odd rounds one byte more
   for (int round = 0; round < ROUNDS; round++) begin
     cycle_start = sched_effective_ns + round * CYCLE_NS;
