@@ -153,6 +153,11 @@ function automatic void sched_check_starts(int unsigned port);
     string why;
     e = tx_events[port][sched_next_event[port]];
     sched_next_event[port]++;
+    if (sched_seen.exists(e.id)) begin
+      tb_error($sformatf("port %0d: frame %0d also left port %0d", port, e.id,
+                         sched_seen[e.id].port));
+      continue;
+    end
     sched_seen[e.id] = e;
     if (!sched_class.exists(e.id)) begin
       tb_error($sformatf("port %0d: frame %0d of no known class", port, e.id));
