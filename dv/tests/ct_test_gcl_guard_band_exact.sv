@@ -15,6 +15,8 @@ task automatic test_gcl_guard_band_exact();
   longint short_ns[NUM_PORTS];
   longint start;
   longint cycle_start;
+  longint unsigned opened;
+  string why;
 
   sched_start();
   for (int port = 0; port < NUM_PORTS; port++) begin
@@ -47,6 +49,19 @@ task automatic test_gcl_guard_band_exact();
     end
     wait_until_ns(cycle_start + FEED_AT);
     sched_check_all_starts();
+
+    // the model must agree that the first start cycle of the short window is an exact fit
+    opened = cycle_at(cycle_start + SHORT_AT);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!sched.may_start(port, TC, int'(bytes[port]), block_time_of(opened),
+                           block_time_of(opened - 1), 0, why) ||
+          sched.may_start(port, TC, int'(bytes[port]) + 1, block_time_of(opened),
+                          block_time_of(opened - 1), 0, why)) begin
+        tb_error($sformatf("round %0d port %0d: the short window is not an exact fit (%s)", round,
+                           port, why));
+      end
+    end
+
     for (int port = 0; port < NUM_PORTS; port++) begin
       sched_expect_first(id[port], cycle_start + ((round % 2 == 0) ? SHORT_AT : LONG_AT),
                          $sformatf("round %0d port %0d (%0d bytes)", round, port,
