@@ -201,6 +201,8 @@ class ct_model;
   // counters as a range of possible values
   longint              cnt_lo            [NUM_PORTS] [NUM_PORT_CNT];
   longint              cnt_hi            [NUM_PORTS] [NUM_PORT_CNT];
+  longint              class_lo          [NUM_PORTS] [NUM_CLASS_CNT];
+  longint              class_hi          [NUM_PORTS] [NUM_CLASS_CNT];
 
   string               errors            [        $];
   ct_model_tsn         tsn;
@@ -270,6 +272,10 @@ class ct_model;
     foreach (cnt_lo[p, i]) begin
       cnt_lo[p][i] = 0;
       cnt_hi[p][i] = 0;
+    end
+    foreach (class_lo[p, i]) begin
+      class_lo[p][i] = 0;
+      class_hi[p][i] = 0;
     end
   endfunction
 
@@ -381,7 +387,7 @@ class ct_model;
     offset    = 16'(rel % 32'(REG_PORT_STRIDE));
     oper_copy = offset >= REG_OPER_OFFSET;
     if (oper_copy) offset -= REG_OPER_OFFSET;
-    return offset <= REG_PORT_LIMIT || is_sched_reg(offset);
+    return offset <= REG_PORT_LIMIT || is_sched_reg(offset) || is_class_reg(offset);
   endfunction
 
   static function bit cnt_reg(logic [15:0] addr, output int port, output port_cnt_e idx);
@@ -451,6 +457,7 @@ class ct_model;
       return oper_copy ? 2 : 1;
     end
     if (cnt_reg(addr, port, idx)) return 2;
+    if (class_cnt_reg(addr, port, offset)) return 2;
     if (data_word(addr) >= 0) return 1;
     case (addr)
       REG_ID, REG_STATUS, REG_TIME_LO, REG_TIME_HI, REG_FREE_CELLS, REG_COMMIT_STATUS,
@@ -509,6 +516,7 @@ class ct_model;
     if (table_access) tbl_busy = EXP_NO;
     if (port_reg(addr, port, offset, oper_copy)) begin
       if (is_sched_reg(offset)) sched_reg_write(port, offset, data);
+      else if (is_class_reg(offset)) class_reg_write(admin.cls[port], offset, data);
       else port_reg_write(admin.port[port], offset, data);
       return ok;
     end
@@ -582,10 +590,12 @@ class ct_model;
     mask = '1;
 
     if (cnt_reg(addr, port, idx)) return check_counter(port, idx, observed);
+    if (class_cnt_reg(addr, port, offset)) return check_class_counter(port, int'(offset), observed);
     if (port_reg(addr, port, offset, oper_copy)) begin
       view = oper_copy ? oper() : admin;
-      exp  = is_sched_reg(offset) ? sched_reg_value(view.sched[port], offset) :
-          port_reg_value(view.port[port], offset);
+      if (is_sched_reg(offset)) exp = sched_reg_value(view.sched[port], offset);
+      else if (is_class_reg(offset)) exp = class_reg_value(view.cls[port], offset);
+      else exp = port_reg_value(view.port[port], offset);
       if (oper_copy && near_flip) mask = '0;
     end else if (data_word(addr) >= 0) begin
       if (tbl_busy != EXP_NO) mask = '0;
@@ -1265,6 +1275,7 @@ class ct_model;
       c.seq = seq;
       c.bytes = edit(f, h, ventry.untagged[q], rewrite, scfg.rw_da, c.pcp, dei | tsn_result.yellow,
                      c.vid, c.rtag, seq);
+      if (overrun(cfg_at(last_ns), c)) continue;
       p.copies.push_back(c);
     end
     return p;

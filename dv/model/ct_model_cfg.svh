@@ -19,6 +19,7 @@ class ct_model_cfg;
   port_mask_t  fdb           [  fdb_key_t];
   sched_cfg_t  sched         [  NUM_PORTS];
   gcl_entry_t  gcl           [  NUM_PORTS] [GCL_DEPTH];
+  class_cfg_t  cls           [  NUM_PORTS];
 
   function new();
     reset();
@@ -42,6 +43,7 @@ class ct_model_cfg;
     fdb.delete();
     foreach (sched[p]) sched[p] = '0;
     foreach (gcl[p, i]) gcl[p][i] = '0;
+    foreach (cls[p]) cls[p] = '0;
   endfunction
 
   function ct_model_cfg copy();
@@ -55,6 +57,7 @@ class ct_model_cfg;
     c.fdb           = fdb;
     c.sched         = sched;
     c.gcl           = gcl;
+    c.cls           = cls;
     return c;
   endfunction
 

@@ -3,6 +3,15 @@ localparam logic [15:0] REG_PORT_CYCLE_TIME = 16'h001C;
 localparam logic [15:0] REG_PORT_CYCLE_EXT = 16'h0020;
 localparam logic [15:0] REG_PORT_HOLD_ADV = 16'h0024;
 localparam logic [15:0] REG_PORT_REL_ADV = 16'h0028;
+localparam logic [15:0] REG_PORT_CBS_CTRL = 16'h002C;
+localparam logic [15:0] REG_PORT_MAX_SDU = 16'h0040;
+localparam logic [15:0] REG_PORT_CBS_IDLE = 16'h0060;
+localparam logic [15:0] REG_PORT_CBS_SEND = 16'h0064;
+localparam logic [15:0] REG_PORT_CBS_HI = 16'h0068;
+localparam logic [15:0] REG_PORT_CBS_LO = 16'h006C;
+localparam logic [15:0] REG_PORT_CBS_STRIDE = 16'h0010;
+localparam logic [15:0] REG_CLASS_CNT_BASE = 16'h2400;
+localparam logic [15:0] REG_CLASS_CNT_STRIDE = 16'h0040;
 
 localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
 localparam int unsigned GUARD_WINDOW_SEGMENTS = 4;
@@ -435,63 +444,75 @@ class ct_sched_model;
   endfunction
 endclass
 
-// credit-based shaper of one class, replayed over what the port sent
-class ct_cbs_model;
-  longint idle_bps;
-  longint port_bps;
-  int     overhead_bytes;
-  real    credit_bits;
-  longint last_ns;
-  bit     sending;
-  real    lowest_start_credit;
-  int     starts;
-  longint sent_bytes;
+// credit of one credit-based shaper, stepped cycle by cycle by the rules of the specification
+class ct_cbs_shaper;
+  longint idle;
+  longint send;
+  longint high;
+  longint low;
+  longint credit;
+  longint window_ns;
 
-  function new(longint idle, longint port_rate, int overhead);
-    idle_bps       = idle;
-    port_bps       = port_rate;
-    overhead_bytes = overhead;
-    restart(0);
+  function new(cbs_cfg_t c);
+    idle      = longint'(c.idle_slope);
+    send      = longint'(c.send_slope);
+    high      = longint'(c.hi_credit) <<< CBS_FRAC_W;
+    low       = -(longint'(c.lo_credit) <<< CBS_FRAC_W);
+    credit    = 0;
+    window_ns = 0;
   endfunction
 
-  function void restart(longint t);
-    credit_bits         = 0.0;
-    last_ns             = t;
-    sending             = 0;
-    lowest_start_credit = 1.0e30;
-    starts              = 0;
-    sent_bytes          = 0;
+  function ct_cbs_shaper copy();
+    ct_cbs_shaper c;
+    c           = new('0);
+    c.idle      = idle;
+    c.send      = send;
+    c.high      = high;
+    c.low       = low;
+    c.credit    = credit;
+    c.window_ns = window_ns;
+    return c;
   endfunction
 
-  // credit moves at the send slope while the class sends and at the idle slope while it waits
-  function void advance(longint t, bit backlogged);
-    real elapsed;
-    if (t <= last_ns) return;
-    elapsed = real'(t - last_ns) * 1.0e-9;
-    if (sending) credit_bits += elapsed * real'(idle_bps - port_bps);
-    else if (backlogged) credit_bits += elapsed * real'(idle_bps);
-    else if (credit_bits > 0.0) credit_bits = 0.0;
-    last_ns = t;
+  // a frame of the class chosen in this cycle, charged for its whole wire time
+  function void select(longint charge_ns);
+    credit -= send * charge_ns;
+    if (credit < low) credit = low;
+    window_ns = charge_ns;
   endfunction
 
-  function real start(longint t, int length);
-    real seen;
-    advance(t, 1'b1);
-    seen = credit_bits;
-    if (seen < lowest_start_credit) lowest_start_credit = seen;
-    sending = 1;
-    starts++;
-    sent_bytes += longint'(length);
-    return seen;
+  // a cycle without a selection, in which the block time advanced by delta
+  function void advance(longint delta, bit queued, bit open);
+    longint used;
+    longint idle_ns;
+    if (delta < 0 || delta > 31) delta = 0;
+    used = (window_ns < delta) ? window_ns : delta;
+    window_ns -= used;
+    idle_ns = delta - used;
+    if (queued) begin
+      if (open) credit += idle * idle_ns;
+      if (credit > high) credit = high;
+    end else if (credit < 0) begin
+      if (open) credit += idle * idle_ns;
+      if (credit > 0) credit = 0;
+    end else if (credit > 0 && window_ns == 0) begin
+      credit = 0;
+    end
   endfunction
 
-  function void finish(longint t);
-    advance(t, 1'b1);
-    sending = 0;
-  endfunction
-
-  function longint frame_ns(int length);
-    return ((longint'(length) + longint'(overhead_bytes)) * 8 * 1_000_000_000 + port_bps - 1) /
-        port_bps;
+  // register values for an idle slope in bit/s on a port of a rate in bit/s
+  static function cbs_cfg_t settings(tc_t tc, longint idle_bps, longint port_bps,
+                                     longint interference_bits, longint frame_bits);
+    cbs_cfg_t c;
+    longint port_slope;
+    c.enable     = 1'b1;
+    c.tc         = tc;
+    c.idle_slope = CBS_SLOPE_W'((idle_bps * (longint'(1) <<< CBS_FRAC_W) + 500_000_000) /
+                                1_000_000_000);
+    port_slope   = (port_bps * (longint'(1) <<< CBS_FRAC_W) + 500_000_000) / 1_000_000_000;
+    c.send_slope = CBS_SLOPE_W'(port_slope - longint'(c.idle_slope));
+    c.hi_credit  = CBS_LIMIT_W'((interference_bits * idle_bps + port_bps - 1) / port_bps);
+    c.lo_credit  = CBS_LIMIT_W'((frame_bits * (port_bps - idle_bps) + port_bps - 1) / port_bps);
+    return c;
   endfunction
 endclass

@@ -213,25 +213,67 @@ module ct_model_sched_selftest;
     check(sched.hold_expected(PORT_FAST, EFFECTIVE + 902_350) == 1, "hold after the restart");
   endtask
 
-  // a backlogged class sends at its idle slope
-  task automatic shaper();
-    ct_cbs_model cbs;
+  // steps a shaper over the 25 ns pattern of eight cycles until its credit is zero or more
+  function automatic longint ns_to_credit(ct_cbs_shaper shaper, bit open, longint limit_ns);
     longint t;
-    longint transmit_ns;
-    real credit;
-    cbs = new(100_000_000, 1_000_000_000, 24);
-    transmit_ns = cbs.frame_ns(1000);
-    check(transmit_ns == 8192, $sformatf("wire time %0d", transmit_ns));
+    int step;
     t = 0;
-    for (int i = 0; i < 10; i++) begin
-      credit = cbs.start(t, 1000);
-      check(credit > -1.0, $sformatf("frame %0d starts at credit %f", i, credit));
-      cbs.finish(t + transmit_ns);
-      t += transmit_ns * 10;
+    step = 0;
+    while (shaper.credit < 0 && t < limit_ns) begin
+      longint delta;
+      delta = (step % 8 == 7) ? 4 : 3;
+      shaper.advance(delta, 1'b1, open);
+      t += delta;
+      step++;
     end
-    check(cbs.starts == 10 && cbs.sent_bytes == 10_000, "counts");
-    credit = cbs.start(t - 100, 1000);
-    check(credit < 0.0, "a frame before the credit recovers is early");
+    return t;
+  endfunction
+
+  task automatic shaper();
+    cbs_cfg_t c;
+    ct_cbs_shaper cbs;
+    longint t;
+    longint expected;
+    c = ct_cbs_shaper::settings(3'd6, 100_000_000, 1_000_000_000, 12_304, 12_304);
+    check(c.idle_slope == 104_858 && c.send_slope == 1_048_576 - 104_858,
+          $sformatf("slopes %0d %0d", c.idle_slope, c.send_slope));
+    check(c.hi_credit == 1231 && c.lo_credit == 11_074,
+          $sformatf("limits %0d %0d", c.hi_credit, c.lo_credit));
+
+    // one frame of 8,192 ns: held for its wire time, then regained at the idle slope
+    cbs = new(c);
+    cbs.select(8192);
+    check(cbs.credit == -longint'(c.send_slope) * 8192, "charged at the selection");
+    t = ns_to_credit(cbs, 1'b1, 1_000_000);
+    expected = 8192 + (longint'(c.send_slope) * 8192 + longint'(c.idle_slope) - 1) /
+        longint'(c.idle_slope);
+    check(t >= expected && t < expected + 4, $sformatf("recovered after %0d ns, expected %0d", t,
+                                                       expected));
+
+    // a closed gate freezes the credit, and the credit never passes the high limit
+    cbs = new(c);
+    cbs.select(8192);
+    for (int i = 0; i < 10_000; i++) cbs.advance(3, 1'b1, 1'b0);
+    check(cbs.credit == -longint'(c.send_slope) * 8192 + 0, "frozen while closed");
+    cbs = new(c);
+    for (int i = 0; i < 100_000; i++) cbs.advance(3, 1'b1, 1'b1);
+    check(cbs.credit == longint'(c.hi_credit) <<< CBS_FRAC_W, "held at the high credit");
+
+    // an empty queue keeps no positive credit and regains only up to zero
+    cbs.advance(3, 1'b0, 1'b1);
+    check(cbs.credit == 0, "positive credit dropped with an empty queue");
+    cbs.select(100);
+    for (int i = 0; i < 100_000; i++) cbs.advance(3, 1'b0, 1'b1);
+    check(cbs.credit == 0, "negative credit regained up to zero");
+
+    // the low limit and a time step
+    cbs = new(c);
+    for (int i = 0; i < 4; i++) cbs.select(12_304);
+    check(cbs.credit == -(longint'(c.lo_credit) <<< CBS_FRAC_W), "held at the low credit");
+    expected = cbs.credit;
+    cbs.window_ns = 0;
+    cbs.advance(1000, 1'b1, 1'b1);
+    check(cbs.credit == expected, "a time step counts no time");
   endtask
 
   initial begin

@@ -77,6 +77,7 @@ class ct_scoreboard;
       if (c.may_drop || c.optional) model.count(c.out_port, CNT_TX_ENQUEUED, 0, 1);
       else model.count(c.out_port, CNT_TX_ENQUEUED, 1, 1);
       if (c.may_drop) model.count(c.out_port, CNT_DROP_QUEUE_FULL, 0, 1);
+      if (c.may_drop) model.count_class(c.out_port, NUM_TC + int'(c.tc), 0, 1);
     end
   endfunction
 
@@ -94,6 +95,7 @@ class ct_scoreboard;
   function void skip(ct_copy c);
     dropped++;
     if (c.may_drop && !c.optional) model.count(c.out_port, CNT_DROP_QUEUE_FULL, 1, 0);
+    if (c.may_drop && !c.optional) model.count_class(c.out_port, NUM_TC + int'(c.tc), 1, 0);
     model.count(c.out_port, CNT_TX_ENQUEUED, 0, -1);
   endfunction
 
@@ -204,8 +206,10 @@ class ct_scoreboard;
       ok = 0;
     end
     if (c.may_drop) model.count(port, CNT_DROP_QUEUE_FULL, 0, -1);
+    if (c.may_drop) model.count_class(port, NUM_TC + int'(c.tc), 0, -1);
     if (c.may_drop || c.optional) model.count(port, CNT_TX_ENQUEUED, 1, 0);
     model.count(port, preempt ? CNT_TX_PREEMPT : CNT_TX_EXPRESS, 1, 1);
+    model.count_class(port, int'(c.tc), 1, 1);
     model.count(port, CNT_TX_BYTES, longint'(f.size()), longint'(f.size()));
     write_csv(port, index, c, f.size());
     return ok;
