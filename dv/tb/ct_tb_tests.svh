@@ -32,6 +32,11 @@
 `include "ct_test_gcl_late_start.sv"
 `include "ct_test_gcl_time_step_forward.sv"
 `include "ct_test_dr7_gate_edit_binding.sv"
+`include "ct_test_cbs_idle_slope.sv"
+`include "ct_test_cbs_gate_frozen.sv"
+`include "ct_test_cbs_burst.sv"
+`include "ct_test_cbs_max_sdu.sv"
+`include "ct_test_cbs_class_counters.sv"
 `include "ct_tb_tsn.svh"
 `include "ct_test_rcvy_two_paths_line_rate.sv"
 `include "ct_test_rcvy_history_once.sv"
@@ -84,6 +89,11 @@ task automatic run_test(input string name);
     "gcl_late_start": test_gcl_late_start();
     "gcl_time_step_forward": test_gcl_time_step_forward();
     "dr7_gate_edit_binding": test_dr7_gate_edit_binding();
+    "cbs_idle_slope": test_cbs_idle_slope();
+    "cbs_gate_frozen": test_cbs_gate_frozen();
+    "cbs_burst": test_cbs_burst();
+    "cbs_max_sdu": test_cbs_max_sdu();
+    "cbs_class_counters": test_cbs_class_counters();
     "rcvy_two_paths_line_rate": test_rcvy_two_paths_line_rate();
     "rcvy_history_once": test_rcvy_history_once();
     "rcvy_seq_rollover_timeout": test_rcvy_seq_rollover_timeout();

@@ -297,3 +297,263 @@ function automatic bit sched_allow_drop(int unsigned id);
   end
   return 1'b0;
 endfunction
+
+// credit-based shapers
+
+localparam longint unsigned CBS_SELECT_LEAD = 13;
+localparam longint unsigned CBS_START_SLACK = 8;
+localparam longint unsigned CBS_ADMIT_CYCLES = 64;
+localparam longint unsigned CBS_QUEUED_MARGIN = 256;
+
+typedef struct {
+  int unsigned     id;
+  longint unsigned valid;
+  longint unsigned admit;
+  longint unsigned stream_free;
+  longint unsigned stream_valid;
+  longint unsigned stream_valid_before;
+  int unsigned     stream_class;
+  longint          wire_ns;
+  bit              busy;
+} cbs_frame_t;
+
+typedef struct {
+  longint          credit_at_select;
+  longint unsigned eligible;
+  bit              gate_closed;
+} cbs_replay_t;
+
+int unsigned cbs_checked_starts;
+int unsigned cbs_checked_credits;
+int unsigned cbs_frozen_starts;
+
+// both shapers of a port share PORT_CBS_CTRL, so the other one is taken from the admin bank
+task automatic cbs_write(input int unsigned port, input int unsigned shaper, input cbs_cfg_t c);
+  logic [15:0] base;
+  class_cfg_t now;
+  base = REG_PORT_CBS_IDLE + 16'(shaper) * REG_PORT_CBS_STRIDE;
+  u_apb.port_write(port, base, 32'(c.idle_slope));
+  u_apb.port_write(port, base + REG_PORT_CBS_SEND - REG_PORT_CBS_IDLE, 32'(c.send_slope));
+  u_apb.port_write(port, base + REG_PORT_CBS_HI - REG_PORT_CBS_IDLE, 32'(c.hi_credit));
+  u_apb.port_write(port, base + REG_PORT_CBS_LO - REG_PORT_CBS_IDLE, 32'(c.lo_credit));
+  now = model.admin.cls[port];
+  now.shaper[shaper].enable = c.enable;
+  now.shaper[shaper].tc = c.tc;
+  u_apb.port_write(port, REG_PORT_CBS_CTRL, ct_model::class_reg_value(now, REG_PORT_CBS_CTRL));
+endtask
+
+// frames of a class seen at a port from a cycle on, in start order, with the stream state
+function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e speed,
+                                   longint unsigned from_cycle, ref cbs_frame_t frames[$]);
+  frames.delete();
+  foreach (tx_events[port][i]) begin
+    ct_tb_tx_event e;
+    cbs_frame_t f;
+    e = tx_events[port][i];
+    if (e.valid_cycle <= from_cycle + CBS_SELECT_LEAD || !sched_class.exists(e.id) ||
+        sched_class[e.id] != tc)
+      continue;
+    f.id = e.id;
+    f.valid = e.valid_cycle;
+    f.admit = sent_last_cycle.exists(e.id) ? sent_last_cycle[e.id] + CBS_ADMIT_CYCLES : 0;
+    f.wire_ns = ct_wire::frame_ns(int'(e.length), speed);
+    f.stream_free = 0;
+    f.stream_valid = 0;
+    f.stream_valid_before = 0;
+    f.stream_class = NUM_TC;
+    foreach (tx_events[port][j]) begin
+      if (tx_events[port][j].stream != e.stream || tx_events[port][j].last_cycle >= e.valid_cycle)
+        continue;
+      if (tx_events[port][j].last_cycle > f.stream_free) begin
+        f.stream_valid_before = f.stream_valid;
+        f.stream_free = tx_events[port][j].last_cycle;
+        f.stream_valid = tx_events[port][j].valid_cycle;
+        f.stream_class = sched_class.exists(tx_events[port][j].id) ?
+            sched_class[tx_events[port][j].id] : NUM_TC;
+      end else if (tx_events[port][j].valid_cycle > f.stream_valid_before) begin
+        f.stream_valid_before = tx_events[port][j].valid_cycle;
+      end
+    end
+    f.busy = f.stream_free + CBS_SELECT_LEAD >= f.valid;
+    frames.push_back(f);
+  end
+  frames.sort with (item.valid);
+endfunction
+
+// Steps the shaper from a cycle in which its credit is 0, with each frame selected in the cycle
+// given. Records the credit at each selection and the first cycle in which the frame was queued
+// with a credit of zero or more.
+function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint unsigned from_cycle,
+                                   const ref cbs_frame_t frames[$],
+                                   const ref longint unsigned selected[$],
+                                   ref cbs_replay_t result[$]);
+  ct_cbs_shaper shaper;
+  int unsigned next;
+  result.delete();
+  foreach (frames[i]) result.push_back('{credit_at_select: 0, eligible: 0, gate_closed: 0});
+  if (frames.size() == 0) return;
+  shaper = new(cfg);
+  next = 0;
+  for (longint unsigned k = from_cycle + 1; k <= selected[frames.size()-1]; k++) begin
+    gate_segment_t s;
+    bit queued;
+    bit open;
+    s = sched.segment(port, block_time_of(k));
+    open = s.uncertain || s.gates[cfg.tc];
+    if (k == selected[next]) begin
+      result[next].credit_at_select = shaper.credit;
+      shaper.select(frames[next].wire_ns);
+      next++;
+      continue;
+    end
+    queued = frames[next].admit < k;
+    if (!open) result[next].gate_closed = 1'b1;
+    shaper.advance(block_time_of(k) - block_time_of(k - 1), queued, open);
+    if (queued && shaper.credit >= 0 && result[next].eligible == 0) result[next].eligible = k;
+  end
+endfunction
+
+// Every frame of the shaped class must have been chosen with a credit of zero or more, and a
+// frame chosen on an idle stream must start within 8 cycles of 13 cycles after the cycle in
+// which its credit reached zero. A frame chosen while its stream was busy may have been chosen
+// anywhere after the start of the frame before it, so its credit is bounded from both ends.
+function automatic void sched_check_shaper(int unsigned port, int unsigned shaper,
+                                           longint unsigned from_cycle);
+  cbs_cfg_t cfg;
+  speed_e speed;
+  cbs_frame_t frames[$];
+  longint unsigned late_select[$];
+  longint unsigned early_select[$];
+  cbs_replay_t late[$];
+  cbs_replay_t early[$];
+  longint tolerance;
+  cfg = model.oper().cls[port].shaper[shaper];
+  speed = model.oper().port[port].speed;
+  cbs_frames(port, int'(cfg.tc), speed, from_cycle, frames);
+  if (frames.size() < 2) begin
+    tb_error($sformatf("port %0d shaper %0d: %0d frames of class %0d seen", port, shaper,
+                       frames.size(), cfg.tc));
+    return;
+  end
+  foreach (frames[i]) begin
+    late_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
+    if (frames[i].busy && i > 0) begin
+      early_select.push_back((frames[i].stream_valid > early_select[i-1]) ?
+                             frames[i].stream_valid : early_select[i-1] + 1);
+    end else begin
+      early_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
+    end
+  end
+  cbs_replay(port, cfg, from_cycle, frames, late_select, late);
+  cbs_replay(port, cfg, from_cycle, frames, early_select, early);
+  tolerance = longint'(cfg.idle_slope) * 25 / 2;
+
+  for (int i = 1; i < frames.size(); i++) begin
+    longint unsigned low;
+    longint unsigned high;
+    if (late[i].credit_at_select < -tolerance) begin
+      tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d", port, cfg.tc,
+                         frames[i].id, late[i].credit_at_select));
+    end
+    cbs_checked_credits++;
+
+    // a lower class chosen after the frame before it started, while this class had credit
+    if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible != 0 &&
+        frames[i].admit + CBS_QUEUED_MARGIN < late[i].eligible &&
+        late[i].eligible + 4 < frames[i].stream_valid_before) begin
+      tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
+                         port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
+    end
+    if (frames[i].busy || frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
+    if (early[i].eligible == 0 || late[i].eligible == 0) begin
+      tb_error($sformatf("port %0d class %0d: frame %0d started before its credit allowed", port,
+                         cfg.tc, frames[i].id));
+      continue;
+    end
+    low  = early[i].eligible + CBS_SELECT_LEAD - CBS_START_SLACK;
+    high = late[i].eligible + CBS_SELECT_LEAD + CBS_START_SLACK;
+    cbs_checked_starts++;
+    if (late[i].gate_closed) cbs_frozen_starts++;
+    if (frames[i].valid < low || frames[i].valid > high) begin
+      tb_error($sformatf("port %0d class %0d: frame %0d valid in cycle %0d, expected %0d to %0d",
+                         port, cfg.tc, frames[i].id, frames[i].valid, low, high));
+    end
+  end
+endfunction
+
+// The bits a shaped class sent over its frames, against its idle slope. The class may be ahead
+// by its high credit and a frame, and when it was backlogged with its gate open all along, it
+// may be behind by its low and high credit and a frame.
+function automatic void sched_check_rate(int unsigned port, int unsigned shaper,
+                                         longint unsigned from_cycle, bit floor);
+  cbs_cfg_t cfg;
+  speed_e speed;
+  cbs_frame_t frames[$];
+  longint sent_bits;
+  longint span_ns;
+  longint allowed_bits;
+  longint slack_bits;
+  cfg = model.oper().cls[port].shaper[shaper];
+  speed = model.oper().port[port].speed;
+  cbs_frames(port, int'(cfg.tc), speed, from_cycle, frames);
+  if (frames.size() < 2) return;
+  sent_bits = 0;
+  slack_bits = 0;
+  for (int i = 0; i < frames.size() - 1; i++) begin
+    sent_bits += frames[i].wire_ns * ct_wire::rate_mbps(speed) / 1000;
+    if (frames[i].wire_ns * ct_wire::rate_mbps(speed) / 1000 > slack_bits)
+      slack_bits = frames[i].wire_ns * ct_wire::rate_mbps(speed) / 1000;
+  end
+  span_ns = block_time_of(frames[frames.size()-1].valid) - block_time_of(frames[0].valid);
+  allowed_bits = (longint'(cfg.idle_slope) * span_ns) >>> CBS_FRAC_W;
+  $display("port %0d class %0d: %0d frames, %0d bits in %0d ns, idle slope allows %0d", port,
+           cfg.tc, frames.size(), sent_bits, span_ns, allowed_bits);
+  if (sent_bits > allowed_bits + longint'(cfg.hi_credit) + slack_bits) begin
+    tb_error($sformatf("port %0d class %0d: %0d bits sent, the idle slope allows %0d", port,
+                       cfg.tc, sent_bits, allowed_bits));
+  end
+  if (floor && sent_bits + longint'(cfg.hi_credit) + longint'(cfg.lo_credit) + slack_bits <
+      allowed_bits) begin
+    tb_error($sformatf("port %0d class %0d: only %0d bits sent, the idle slope gives %0d", port,
+                       cfg.tc, sent_bits, allowed_bits));
+  end
+endfunction
+
+// per-class counters against the model, and their sums against the port counters
+task automatic sched_check_class_counters();
+  logic [APB_DW-1:0] value;
+  longint sent;
+  longint refused;
+  longint passed;
+  longint outcomes;
+  read_counters();
+  passed = 0;
+  outcomes = 0;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    sent = 0;
+    refused = 0;
+    for (int word = 0; word < NUM_CLASS_CNT; word++) begin
+      u_apb.read_ok(REG_CLASS_CNT_BASE + 16'(port) * REG_CLASS_CNT_STRIDE + 16'(4 * word), value);
+      if (word < NUM_TC) sent += longint'(value);
+      else refused += longint'(value);
+    end
+    if (sent != longint'(counters[port][CNT_TX_EXPRESS]) +
+        longint'(counters[port][CNT_TX_PREEMPT])) begin
+      tb_error($sformatf("port %0d: TX_CLASS sum %0d, TX_EXPRESS + TX_PREEMPT %0d", port, sent,
+                         counters[port][CNT_TX_EXPRESS] + counters[port][CNT_TX_PREEMPT]));
+    end
+    if (refused != longint'(counters[port][CNT_DROP_QUEUE_FULL]) +
+        longint'(counters[port][CNT_DROP_OVERRUN])) begin
+      tb_error($sformatf("port %0d: DROP_CLASS sum %0d, DROP_QUEUE_FULL + DROP_OVERRUN %0d", port,
+                         refused, counters[port][CNT_DROP_QUEUE_FULL] +
+                         counters[port][CNT_DROP_OVERRUN]));
+    end
+    passed += longint'(counters[port][CNT_RX_PASSED]);
+    outcomes += longint'(counters[port][CNT_TX_ENQUEUED]) +
+        longint'(counters[port][CNT_DROP_QUEUE_FULL]) + longint'(counters[port][CNT_DROP_OVERRUN]);
+  end
+  if (passed != outcomes) begin
+    tb_error($sformatf("%0d unicast frames passed, %0d copies enqueued or refused", passed,
+                       outcomes));
+  end
+endtask
