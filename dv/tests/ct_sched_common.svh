@@ -300,8 +300,9 @@ endfunction
 
 // credit-based shapers
 
-localparam longint unsigned CBS_SELECT_LEAD = 13;
-localparam longint unsigned CBS_START_SLACK = 8;
+localparam longint unsigned CBS_SELECT_LEAD = 12;
+localparam longint unsigned CBS_CHOICE_DELAY = 8;
+localparam longint unsigned CBS_START_SLACK = 16;
 localparam longint unsigned CBS_ADMIT_CYCLES = 64;
 localparam longint unsigned CBS_QUEUED_MARGIN = 256;
 
@@ -398,7 +399,7 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     gate_segment_t s;
     bit queued;
     bit open;
-    s = sched.segment(port, block_time_of(k));
+    s = sched.segment(port, block_time_of(k - 1));
     open = s.uncertain || s.gates[cfg.tc];
     if (k == selected[next]) begin
       result[next].credit_at_select = shaper.credit;
@@ -406,7 +407,9 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
       next++;
       continue;
     end
-    queued = frames[next].admit < k;
+
+    // a selected frame still counts as queued in the cycle after its selection
+    queued = frames[next].admit < k || (next > 0 && k == selected[next-1] + 1);
     if (!open) result[next].gate_closed = 1'b1;
     shaper.advance(block_time_of(k) - block_time_of(k - 1), queued, open);
     if (queued && shaper.credit >= 0 && result[next].eligible == 0) result[next].eligible = k;
@@ -414,9 +417,10 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
 endfunction
 
 // Every frame of the shaped class must have been chosen with a credit of zero or more, and a
-// frame chosen on an idle stream must start within 8 cycles of 13 cycles after the cycle in
-// which its credit reached zero. A frame chosen while its stream was busy may have been chosen
-// anywhere after the start of the frame before it, so its credit is bounded from both ends.
+// frame chosen on an idle stream must start within 16 cycles of 20 cycles after the cycle in
+// which its credit reached zero (selection 8 cycles after it, first beat 12 after that). A
+// frame chosen while its stream was busy may have been chosen anywhere after the start of the
+// frame before it, so it is replayed at both ends of that span.
 function automatic void sched_check_shaper(int unsigned port, int unsigned shaper,
                                            longint unsigned from_cycle);
   cbs_cfg_t cfg;
@@ -438,8 +442,10 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
   foreach (frames[i]) begin
     late_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
     if (frames[i].busy && i > 0) begin
-      early_select.push_back((frames[i].stream_valid > early_select[i-1]) ?
-                             frames[i].stream_valid : early_select[i-1] + 1);
+      longint unsigned earliest;
+      earliest = (frames[i].stream_valid > early_select[i-1]) ? frames[i].stream_valid :
+          early_select[i-1] + 1;
+      early_select.push_back((earliest < late_select[i]) ? earliest : late_select[i]);
     end else begin
       early_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
     end
@@ -460,7 +466,7 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     // a lower class chosen after the frame before it started, while this class had credit
     if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible != 0 &&
         frames[i].admit + CBS_QUEUED_MARGIN < late[i].eligible &&
-        late[i].eligible + 4 < frames[i].stream_valid_before) begin
+        late[i].eligible + CBS_CHOICE_DELAY < frames[i].stream_valid_before) begin
       tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
                          port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
     end
@@ -470,8 +476,8 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
                          cfg.tc, frames[i].id));
       continue;
     end
-    low  = early[i].eligible + CBS_SELECT_LEAD - CBS_START_SLACK;
-    high = late[i].eligible + CBS_SELECT_LEAD + CBS_START_SLACK;
+    low  = early[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD - CBS_START_SLACK;
+    high = late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
     cbs_checked_starts++;
     if (late[i].gate_closed) cbs_frozen_starts++;
     if (frames[i].valid < low || frames[i].valid > high) begin

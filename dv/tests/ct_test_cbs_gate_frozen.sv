@@ -28,7 +28,10 @@ task automatic test_cbs_gate_frozen();
   end
   sched_commit_at(block_now + 20_000);
   from_cycle = cycle_at(sched_effective_ns);
-  wait_until_ns(sched_effective_ns + 1_000);
+
+  // the first frames arrive just before an opening on both ports, so that the start of each
+  // later frame drifts through the window without reaching its close
+  wait_until_ns(sched_effective_ns + 45_000);
 
   for (int i = 0; i < FRAMES; i++) begin
     foreach (PORTS[p]) void'(sched_send(PORTS[p] ^ 1, PORTS[p], TC, BYTES + VLAN_TAG_BYTES));
