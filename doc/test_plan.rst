@@ -111,8 +111,9 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        extension and cut on the others in one commit, then cut everywhere when the
        effective time is known too late for the stretch decision (DR-8)
    * - gcl_hold_express_open
-     - ``hold_o`` rises ahead of a set-and-hold entry while a preemptable frame is in
-       flight, the frame is held and express frames start at the opening (DR-3)
+     - ``hold_o`` rises ahead of a set-and-hold entry while the one preemptable frame of a
+       window sized for it is in flight, the frame is held and express frames start at the
+       opening (DR-3)
    * - gcl_guard_band_exact
      - a window sized so that one frame fits exactly by the start rule sends it at the
        opening, and one byte more waits for the next window, on every port
@@ -121,7 +122,8 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        twenty 5 us entries (DR-1)
    * - gcl_commit_guard_band
      - long class 0 frames stop before an effective time at which the new list opens only
-       class 7, which starts there, from no list and from an open list (DR-2)
+       class 7. From no list the class 7 frame leaves at once, from a list that keeps
+       class 7 closed it starts at the effective time (DR-2)
    * - gcl_commit_hold_release
      - a commit inside a set-and-hold window, with new first entries that keep, release
        or set the hold, against ``hold_o`` in every cycle (DR-9)
@@ -137,6 +139,23 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - frames held by a closed gate across a commit keep the tagging of their first-byte
        version, and a class that turns express does not overtake its stalled preemptable
        frame (DR-7)
+   * - cbs_idle_slope
+     - two shaped classes with different idle slopes on a 10G and a 1G port: every frame is
+       chosen with credit, every start on an idle stream falls where the replayed credit
+       reaches zero, and each class sends at its idle slope
+   * - cbs_gate_frozen
+     - a shaped class whose gate closes with its credit negative starts after the opening
+       only once the rest of its credit is regained, because the credit is frozen while
+       the gate is closed
+   * - cbs_burst
+     - a shaped class gains credit behind long unshaped frames and sends a burst after
+       each, never without credit, and no lower class is chosen after it had credit
+   * - cbs_max_sdu
+     - copies of exactly the per-class maximum SDU pass, one byte more is counted as
+       DROP_OVERRUN, and copies queued before a commit that lowers the limit are still sent
+   * - cbs_class_counters
+     - random classes to every port with random maximum SDUs: TX_CLASS and DROP_CLASS
+       against the model and the test's count, and their sums against the port counters
 
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
@@ -363,9 +382,6 @@ specification already gives for them.
      - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
        instead of blocking its class under the new, shorter window (DR-15), once the
        maximum SDU is checked at the queue head as well as at admission
-   * - cbs_bandwidth, cbs_burst
-     - a backlogged shaped class sends at its idle slope, and its burst after a blocked
-       interval matches the credit model
    * - rcvy_commit_in_flight
      - a frame of a changed stream in flight across the commit uses the old recovery
        state, and new-version frames start from reset (DR-16)
