@@ -18,6 +18,9 @@ module ct_gcl_engine
     input logic             commit_cancel_i,
     input logic             written_i,
 
+    input logic [NUM_TC-1:0]              tc_preempt_i,
+    input logic [       1:0][WIRE_NS_W:0] busy_ns_i,
+
     output logic                    rd_en_o,
     output logic                    rd_bank_o,
     output logic       [GCL_AW-1:0] rd_addr_o,
@@ -37,6 +40,9 @@ module ct_gcl_engine
   localparam int unsigned ADV_W = 8;
   localparam int unsigned HALF_W = TIME_W / 2;
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  // the first check of a frame chosen at an opening is based on the block time before it,
+  // which a normal advance puts at most this far below the look-ahead time
+  localparam int unsigned LEAD_SLACK_NS = 4;
 
   typedef logic signed [REM_W-1:0] rem_t;
   typedef logic [OFF_W-1:0] off_t;
@@ -512,7 +518,10 @@ module ct_gcl_engine
   always_comb begin
     logic found;
     int unsigned ahead_first;
+    logic [NUM_TC-1:0] opens;
+    rem_t opening;
     rem_t ahead_end;
+    rem_t ahead_base;
 
     gate_d = slot_q[first_now].valid ? slot_q[first_now].gates : '0;
     for (int tc = 0; tc < NUM_TC; tc++) begin
@@ -527,10 +536,29 @@ module ct_gcl_engine
         ahead_first = slot;
       end
     end
+    opens   = '0;
+    opening = '0;
+    for (int unsigned slot = 1; slot < SLOTS; slot++) begin
+      if (slot == ahead_first && slot_q[slot-1].valid) begin
+        opens   = ~slot_q[slot-1].gates;
+        opening = slot_q[slot-1].rem - rem_t'(1);
+      end
+    end
+
+    // The close is measured from the look-ahead time, from 1 ns before a gate that opens
+    // inside the lead, or from the end of the frames held on the class's stream, whichever
+    // is latest, so a chosen frame still passes its start check when its turn comes.
     for (int tc = 0; tc < NUM_TC; tc++) begin
       gate_ahead_d[tc] = found && slot_q[ahead_first].gates[tc];
       ahead_end = run_end(slot_q, ahead_first, tc_t'(tc));
-      ttc_ahead_d[tc] = gate_ahead_d[tc] ? saturate(ahead_end - rem_t'(EGRESS_LEAD_NS)) : '0;
+      ahead_base = rem_t'(EGRESS_LEAD_NS) - rem_t'(LEAD_SLACK_NS);
+      if (opens[tc] && opening > ahead_base) begin
+        ahead_base = opening;
+      end
+      if (rem_t'(busy_ns_i[tc_preempt_i[tc]]) > ahead_base) begin
+        ahead_base = rem_t'(busy_ns_i[tc_preempt_i[tc]]);
+      end
+      ttc_ahead_d[tc] = gate_ahead_d[tc] ? saturate(ahead_end - ahead_base) : '0;
     end
 
     if (oper_cfg.hold_adv >= oper_cfg.rel_adv) begin

@@ -67,7 +67,7 @@ package ct_pkg;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
   localparam int unsigned COMMIT_LEAD_NS = 4000;
   localparam int unsigned EGRESS_LEAD_CYCLES = 16;
-  localparam int unsigned EGRESS_LEAD_NS = 64;
+  localparam int unsigned EGRESS_LEAD_NS = 256;
   localparam int unsigned GCL_RESTART_LEAD_NS = 1000;
   localparam int unsigned GUARD_MARGIN_NS = 16;
   localparam int unsigned GCL_LEN_W = GCL_AW + 1;

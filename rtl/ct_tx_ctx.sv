@@ -5,9 +5,10 @@ module ct_tx_ctx
 #(
     parameter int unsigned PORT = 0
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic ready_i,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input logic   ready_i,
+    input speed_e speed_i,
 
     input  logic     rsp_valid_i,
     input  deq_rsp_t rsp_i,
@@ -32,9 +33,10 @@ module ct_tx_ctx
     input  logic              tready_i,
     input  logic              first_ok_i,
 
-    output len_t head_len_o,
-    output logic frame_end_o,
-    output len_t bytes_o
+    output len_t               head_len_o,
+    output logic               frame_end_o,
+    output len_t               bytes_o,
+    output logic [WIRE_NS_W:0] busy_ns_o
 );
 
   localparam int unsigned NUM_SLOTS = 2;
@@ -42,6 +44,9 @@ module ct_tx_ctx
   localparam int unsigned PTR_W = 2;
   localparam int unsigned CELL_SHIFT = 6;
   localparam int unsigned SUM_W = LEN_W + 1;
+  // cycles from a response until the stream time that counts its frame reaches the scheduler
+  localparam int unsigned SETTLE_CYCLES = 5;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   typedef struct packed {
     deq_rsp_t rsp;
@@ -70,6 +75,15 @@ module ct_tx_ctx
   logic [NUM_SLOTS-1:0] slot_full_q;
   logic wr_slot_q;
 
+  // time until the stream is free, for the guard band of the next frame
+  len_t sent_q;
+  logic started_q;
+  logic [SETTLE_W-1:0] settle_q;
+  logic [WIRE_NS_W-1:0] rest_q;
+  logic [WIRE_NS_W-1:0] queued_q;
+  logic [WIRE_NS_W:0] busy_q;
+  len_t head_left;
+
   logic done_valid_q;
   done_t done_q;
   logic frame_end_q;
@@ -87,6 +101,21 @@ module ct_tx_ctx
 
   function automatic frame_cells_t cells_of(input len_t length);
     return frame_cells_t'((SUM_W'(length) + SUM_W'(CELL_BYTES - 1)) >> CELL_SHIFT);
+  endfunction
+
+  // wire_ns without the minimum frame size, for the rest of a frame already started
+  function automatic logic [WIRE_NS_W-1:0] rest_ns(input len_t length, input speed_e speed);
+    logic [LEN_W:0] bytes;
+    logic [17:0] scaled;
+    logic [34:0] product;
+    bytes   = (LEN_W + 1)'(length) + (LEN_W + 1)'(WIRE_OVERHEAD_BYTES);
+    scaled  = (speed == SPEED_10G) ? (18'(bytes) << 2) + 18'd4 : (18'(bytes) << 4) + 18'd4;
+    product = 35'(scaled) * 35'd52429;
+    case (speed)
+      SPEED_1G: return WIRE_NS_W'(bytes) << 3;
+      SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
+      default: return WIRE_NS_W'(product >> 18);
+    endcase
   endfunction
 
   assign count = wr_ptr_q - rd_ptr_q;
@@ -119,8 +148,11 @@ module ct_tx_ctx
     end
   end
 
-  // a new frame is taken only when every cell of the one in hand is requested
-  assign free_o = (count == '0) || (count == ptr_t'(1) && reader_ptr_q == wr_ptr_q);
+  // A new frame is taken only when every cell of the one in hand is requested, that frame
+  // has started or is free to start, and the stream time counts the last response. A frame
+  // waiting for its gate would otherwise end later than the stream time says.
+  assign free_o = settle_q == '0 && ((count == '0) || (count == ptr_t'(1)
+      && reader_ptr_q == wr_ptr_q && (started_q || first_ok_i)));
 
   // one read in flight, because the next address comes back with the data
   assign rd_valid_o = ready_i && reader_active_q && !inflight_q && !slot_full_q[wr_slot_q];
@@ -228,6 +260,47 @@ module ct_tx_ctx
     end
   end
 
+  // stream time: the rest of the head frame, then the whole frame behind it
+  assign head_left = (head.rsp.egress_len > sent_q) ? head.rsp.egress_len - sent_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q    <= '0;
+      started_q <= 1'b0;
+      settle_q  <= '0;
+      rest_q    <= '0;
+      queued_q  <= '0;
+      busy_q    <= '0;
+    end else begin
+      if (frame_done) begin
+        sent_q    <= '0;
+        started_q <= 1'b0;
+      end else if (tvalid_o) begin
+        started_q <= 1'b1;
+        if (tready_i) begin
+          sent_q <= sent_q + len_t'(BEAT_BYTES);
+        end
+      end
+      if (rsp_valid_i) begin
+        settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - SETTLE_W'(1);
+      end
+      // a head that has not started yet can still wait up to the egress lead for its cells
+      if (count == '0) begin
+        rest_q <= '0;
+      end else if (started_q) begin
+        rest_q <= rest_ns(head_left, speed_i);
+      end else begin
+        rest_q <= wire_ns(head.rsp.egress_len, speed_i) + WIRE_NS_W'(EGRESS_LEAD_NS);
+      end
+      queued_q <= (count == ptr_t'(DEPTH)) ? wire_ns(
+          entry_q[!rd_ptr_q[0]].rsp.egress_len, speed_i
+      ) : '0;
+      busy_q <= (WIRE_NS_W + 1)'(rest_q) + (WIRE_NS_W + 1)'(queued_q);
+    end
+  end
+
   assign rsp_length_ok = rsp_i.egress_len == copy_len(rsp_i.info, port_t'(PORT));
 
   assign done_valid_o = done_valid_q;
@@ -235,6 +308,7 @@ module ct_tx_ctx
   assign frame_end_o = frame_end_q;
   assign head_len_o = head.rsp.egress_len;
   assign bytes_o = bytes_q;
+  assign busy_ns_o = busy_q;
 
   `CT_ASSERT(a_rsp_space, rsp_valid_i |-> (count < ptr_t'(DEPTH)))
   `CT_ASSERT(a_rsp_length, rsp_valid_i |-> rsp_length_ok)

@@ -79,6 +79,7 @@ module ct_tx_port
   logic [1:0][TTC_W-1:0] need_q;
   logic [1:0] first_ok;
   logic [1:0] ctx_free;
+  logic [1:0][WIRE_NS_W:0] busy;
   logic [1:0] frame_end;
   logic [1:0][BEAT_W-1:0] tdata;
   logic [1:0][KEEP_W-1:0] tkeep;
@@ -98,6 +99,8 @@ module ct_tx_port
       .commit_eff_i    (commit_eff_i),
       .commit_cancel_i (commit_cancel_i),
       .written_i       (gcl_written_i),
+      .tc_preempt_i    (port_cfg_i.tc_preempt),
+      .busy_ns_i       (busy),
       .rd_en_o         (gcl_rd_en_o),
       .rd_bank_o       (gcl_rd_bank_o),
       .rd_addr_o       (gcl_rd_addr_o),
@@ -152,6 +155,7 @@ module ct_tx_port
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .ready_i        (ready_i),
+        .speed_i        (port_cfg_i.speed),
         .rsp_valid_i    (rsp_valid_i && rsp_i.stream == 1'(ctx)),
         .rsp_i          (rsp_i),
         .free_o         (ctx_free[ctx]),
@@ -173,7 +177,8 @@ module ct_tx_port
         .first_ok_i     (first_ok[ctx]),
         .head_len_o     (head_len[ctx]),
         .frame_end_o    (frame_end[ctx]),
-        .bytes_o        (tx_bytes_o[ctx])
+        .bytes_o        (tx_bytes_o[ctx]),
+        .busy_ns_o      (busy[ctx])
     );
   end
 

@@ -33,6 +33,8 @@ module tb_gcl_engine;
   time_t eff = '0;
   logic cancel = 1'b0;
   logic written = 1'b0;
+  logic [NUM_TC-1:0] tc_preempt = '0;
+  logic [1:0][WIRE_NS_W:0] busy = '0;
   logic rd_en;
   logic rd_bank;
   logic [GCL_AW-1:0] rd_addr;
@@ -59,6 +61,8 @@ module tb_gcl_engine;
       .commit_eff_i    (eff),
       .commit_cancel_i (cancel),
       .written_i       (written),
+      .tc_preempt_i    (tc_preempt),
+      .busy_ns_i       (busy),
       .rd_en_o         (rd_en),
       .rd_bank_o       (rd_bank),
       .rd_addr_o       (rd_addr),
@@ -94,6 +98,9 @@ module tb_gcl_engine;
   int stretches = 0;
   int holds_seen = 0;
   int fits_checked = 0;
+  int ahead_checks = 0;
+  int openings_seen = 0;
+  int busy_hist[2][2];
 
   function automatic int urand(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -103,15 +110,15 @@ module tb_gcl_engine;
   function automatic void emit(longint start, longint stop, logic [NUM_TC-1:0] gates, gcl_op_e op,
                                bit first);
     seg_t seg;
-    bit previous;
+    bit   previous;
     if (stop <= start) begin
       return;
     end
-    previous = (timeline.size() == 0 || first) ? 1'b0 : timeline[$].hold;
+    previous  = (timeline.size() == 0 || first) ? 1'b0 : timeline[$].hold;
     seg.start = start;
-    seg.stop = stop;
+    seg.stop  = stop;
     seg.gates = gates;
-    seg.hold = (op == GCL_SET_AND_HOLD) ? 1'b1 : (op == GCL_SET_AND_RELEASE) ? 1'b0 : previous;
+    seg.hold  = (op == GCL_SET_AND_HOLD) ? 1'b1 : (op == GCL_SET_AND_RELEASE) ? 1'b0 : previous;
     timeline.push_back(seg);
   endfunction
 
@@ -209,6 +216,51 @@ module tb_gcl_engine;
     end
   endtask
 
+  // The look-ahead view of edge j + 1 shows the gates at now(j - 1) + lead. Its closes are
+  // measured from the latest of now(j - 1) + lead - 4, 1 ns before a gate that opens inside
+  // the lead, and now(j - 1) plus the busy time of the class's stream. Checked while the
+  // look-ahead segment is the current or the next one, so the engine window holds the run.
+  task automatic check_ahead();
+    int current;
+    int ahead;
+    longint base_ns;
+    current = find(now_hist[2]);
+    ahead   = find(now_hist[2] + longint'(EGRESS_LEAD_NS));
+    if (current < 0 || ahead < 0 || ahead > current + 1) begin
+      return;
+    end
+    ahead_checks++;
+    if (gate_ahead !== timeline[ahead].gates) begin
+      fail($sformatf("look-ahead gates %b, expected %b", gate_ahead, timeline[ahead].gates));
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      longint expected;
+      expected = 0;
+      if (timeline[ahead].gates[tc]) begin
+        base_ns = now_hist[2] + longint'(EGRESS_LEAD_NS) - 4;
+        if (ahead > current && !timeline[ahead-1].gates[tc] &&
+            timeline[ahead].start - 1 > base_ns) begin
+          base_ns = timeline[ahead].start - 1;
+          openings_seen++;
+        end
+        if (now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]) > base_ns) begin
+          base_ns = now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]);
+        end
+        expected = close_of(ahead, tc) - base_ns;
+        if (expected > TTC_MAX) begin
+          expected = TTC_MAX;
+        end
+        if (expected < 0) begin
+          expected = 0;
+        end
+      end
+      if (longint'(ttc_ahead[tc]) != expected) begin
+        fail($sformatf(
+             "class %0d look-ahead time to close %0d, expected %0d", tc, ttc_ahead[tc], expected));
+      end
+    end
+  endtask
+
   // outputs after clock edge j + 1 describe now(j), and closes and hold are measured from now(j - 1)
   task automatic check_outputs();
     int index;
@@ -240,15 +292,17 @@ module tb_gcl_engine;
         fail($sformatf("class %0d time to close %0d, expected %0d", tc, ttc[tc], expected));
       end
     end
+    check_ahead();
     hold_h = hold_at(now_hist[2] + hold_adv);
     hold_r = hold_at(now_hist[2] + rel_adv);
     expect_hold = (hold_adv >= rel_adv) ? (hold_h || hold_r) : (hold_h && hold_r);
     if (hold !== expect_hold) begin
-      fail($sformatf("hold %b, expected %b (advances %0d %0d)", hold, expect_hold, hold_adv,
-                     rel_adv));
+      fail($sformatf("hold %b, expected %b (advances %0d %0d)", hold, expect_hold, hold_adv, rel_adv
+           ));
       if (errors < 3) begin
-        for (int seg = (index > 2) ? index - 2 : 0; seg < index + 5 && seg < timeline.size(); seg++)
-        begin
+        for (
+            int seg = (index > 2) ? index - 2 : 0; seg < index + 5 && seg < timeline.size(); seg++
+        ) begin
           $display("  segment %0d..%0d gates %b hold %b", timeline[seg].start - now_hist[2],
                    timeline[seg].stop - now_hist[2], timeline[seg].gates, timeline[seg].hold);
         end
@@ -268,7 +322,7 @@ module tb_gcl_engine;
     fraction = fraction + 3125;
     time_step <= jump;
     if (jump) begin
-      now  <= time_t'(jump_to);
+      now <= time_t'(jump_to);
       jump = 1'b0;
     end else begin
       now <= now + time_t'(fraction / 1000);
@@ -276,7 +330,17 @@ module tb_gcl_engine;
     fraction = fraction % 1000;
   end
 
+  // stream busy times change now and then, from idle to longer than a window segment
+  always @(posedge clk) begin
+    if ($urandom % 500 == 0) begin
+      busy[$urandom%2] <= (WIRE_NS_W + 1)'(($urandom % 4 == 0) ? 0 : $urandom % 3000);
+    end
+  end
+
   always @(negedge clk) begin
+    busy_hist[1] = busy_hist[0];
+    busy_hist[0][0] = int'(busy[0]);
+    busy_hist[0][1] = int'(busy[1]);
     now_hist[2] = now_hist[1];
     now_hist[1] = now_hist[0];
     now_hist[0] = longint'(now);
@@ -298,7 +362,7 @@ module tb_gcl_engine;
   endtask
 
   function automatic list_t random_list(int max_len, int min_interval, int max_interval);
-    list_t list;
+    list_t  list;
     longint sum;
     list.len = urand(1, max_len);
     sum = 0;
@@ -351,7 +415,7 @@ module tb_gcl_engine;
     skip = 40;
     if (cancel_it) begin
       wait_cycles(urand(20, 200));
-      cancel <= 1'b1;
+      cancel  <= 1'b1;
       pending <= 1'b0;
       @(posedge clk);
       // sampled before this edge's update, so this is the time of the cancel cycle
@@ -395,8 +459,8 @@ module tb_gcl_engine;
   endtask
 
   // reference of the running list: what came before it, and the list from its start
-  seg_t prefix[$];
-  list_t current;
+  seg_t   prefix  [$];
+  list_t  current;
   longint base;
 
   function automatic void rebuild(longint switch_time);
@@ -437,7 +501,7 @@ module tb_gcl_engine;
   endfunction
 
   task automatic run_commits(int commits, bit late, bit unwritten_some, bit cancel_some);
-    list_t next;
+    list_t  next;
     longint at;
     current.len = 0;
     current.cycle = 0;
@@ -508,14 +572,14 @@ module tb_gcl_engine;
 
   // time steps restart the running list at its next boundary after a closed gap
   task automatic run_steps(int steps);
-    list_t list;
+    list_t  list;
     longint at;
     current.len = 0;
     current.cycle = 0;
     base = 0;
     prefix.delete();
     list = random_list(6, 200, 1500);
-    at = longint'(now) + 6000;
+    at   = longint'(now) + 6000;
     skip = 40;
     rebuild(at);
     start_list(list, at);
@@ -524,8 +588,8 @@ module tb_gcl_engine;
     for (int round = 0; round < steps; round++) begin
       longint target;
       wait_cycles(urand(500, 4000));
-      target = longint'(now) + (urand(0, 1) ? -longint'(urand(1000, 90_000))
-                                            : longint'(urand(100, 2_000_000)));
+      target = longint'(now) +
+          (urand(0, 1) ? -longint'(urand(1000, 90_000)) : longint'(urand(100, 2_000_000)));
       @(negedge clk);
       jump_to = target;
       jump = 1'b1;
@@ -550,8 +614,8 @@ module tb_gcl_engine;
     for (int round = 0; round < steps; round++) begin
       wait_cycles(urand(20, 400));
       @(negedge clk);
-      jump_to = longint'(now) + (urand(0, 1) ? -longint'(urand(1000, 90_000))
-                                             : longint'(urand(100, 2_000_000)));
+      jump_to = longint'(now) +
+          (urand(0, 1) ? -longint'(urand(1000, 90_000)) : longint'(urand(100, 2_000_000)));
       jump = 1'b1;
       @(posedge clk);
       skip = 1;
@@ -568,6 +632,7 @@ module tb_gcl_engine;
       seed = 1;
     end
     void'($urandom(seed));
+    tc_preempt = NUM_TC'($urandom);
     now = time_t'(64'd1_000_000_000) + time_t'($urandom % 100000);
     reset_dut();
     wait_cycles(10);
@@ -578,7 +643,7 @@ module tb_gcl_engine;
       "cancel": run_commits(12, 1'b0, 1'b0, 1'b1);
       "hold": begin
         hold_adv = urand(0, 150);
-        rel_adv = urand(0, 150);
+        rel_adv  = urand(0, 150);
         for (int bank = 0; bank < 2; bank++) begin
           sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
           sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
@@ -592,12 +657,19 @@ module tb_gcl_engine;
     if (checks < 1000) begin
       fail($sformatf("only %0d checks", checks));
     end
+    if (ahead_checks < 1000 || (test_name != "idle_step" && openings_seen == 0)) begin
+      fail(
+          $sformatf(
+          "only %0d look-ahead checks and %0d openings inside the lead", ahead_checks, openings_seen
+          ));
+    end
     if (test_name == "commit" && (cuts + stretches) == 0) begin
       fail("no cycle ended at an effective time");
     end
     if (errors == 0) begin
-      $display("PASS gcl %s seed %0d: %0d checks, %0d cut and %0d stretched cycles, %0d hold cycles",
-               test_name, seed, checks, cuts, stretches, holds_seen);
+      $display(
+          "PASS gcl %s seed %0d: %0d checks (%0d look-ahead, %0d at openings), %0d cut and %0d stretched cycles, %0d hold cycles",
+          test_name, seed, checks, ahead_checks, openings_seen, cuts, stretches, holds_seen);
     end else begin
       $display("FAIL gcl %s seed %0d: %0d errors", test_name, seed, errors);
     end
