@@ -99,14 +99,11 @@ Each line gives the issue and its reason.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
 - In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The testbench takes a frame's first-byte time two cycles after the cycle its first beat is accepted, so the model binds such a frame to the new version where the design, as specified, binds it to the old one. With that time corrected, the 40-commit run still shows three extra DROP_GATE_CLOSED frames, from random gate lists whose intervals can be shorter than the 12 us of exact evaluation. The 200-commit run was not repeated. The CI version of that test runs 4 commits and passes.
-- The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
-- The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail on expectations of their own, while the design matches the model on every frame. Their two member paths drift apart by more numbers than the history holds, so the vector algorithm discards copies as rogue and the match algorithm passes a crossed copy again, both as specified.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
 - The minimum stream gate interval for exact first-byte evaluation is 12 us, because the gate engine visits a gate every 4 cycles.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
-- The target-4 test covers stream tables, VLAN sets, forwarding masks and priority maps in its random commits, and not port gate control lists.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
 - `ct_fdb_engine.sv` (about 750 lines) is past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
@@ -120,4 +117,5 @@ Each line gives the issue and its reason.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
+- The top-level shaper tests `cbs_burst`, `cbs_gate_frozen` and `cbs_idle_slope` fail: a shaped class is chosen with negative credit or starts outside the model's window, and the shaper and the model are not yet reconciled.
 - Coverage and formal targets are not set up.
