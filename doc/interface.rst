@@ -2308,8 +2308,9 @@ After the flip the engine waits until no frame of the old version is between its
 beat and the end of its decision. It then syncs, making the admin view of every banked
 table and register equal to its new operational view. COMMIT_STATUS bit 1 is set from the
 flip until the sync ends, which takes about 8,200 cycles because the VLAN table is copied
-at two cycles an entry. When the sync ends, COMMIT_STATUS bit 2 and IRQ_STATUS bit 0 are
-set and the next commit can be armed.
+at two cycles an entry. Under learning load the forwarding database part of the sync is a
+sweep and can take up to the sweep bound of `Learning and aging`_ (656,734 cycles). When the
+sync ends, COMMIT_STATUS bit 2 and IRQ_STATUS bit 0 are set and the next commit can be armed.
 
 While a commit is armed or syncing, admin register writes end with ``pslverr_o``, table
 WRITE, INSERT, DELETE and FLUSH end with TST_LOCKED, and a second ARM ends with
@@ -2398,7 +2399,8 @@ words of the byte counters.
      - bytes of the completed copies (``copy_len``)
    * - 19
      - LEARN_FAIL
-     - learns from this ingress port that found no slot
+     - new or moved addresses from this ingress port that could not be learned, for lack of
+       a slot or because the learn queue was full
    * - 20
      - RX_BYTES_HI
      - bits 63:32 of RX_BYTES, as latched by the last read of index 1
