@@ -596,7 +596,10 @@ its next transition. The state returned is exact when both of these hold:
 Below these limits the schedule itself is still followed, but a transition that comes
 less than 12,000 ns after the previous one can be reported late, and a frame looked up
 more than 8,192 ns after its first byte can be given the state of an earlier entry of its
-gate. No other state is ever reported.
+gate. No other state is ever reported. When the previous transition itself came at least
+12,000 ns after its own predecessor, the late report lasts at most 12,000 ns minus the
+distance between the two transitions, and a frame whose first byte falls in that time gets
+the state of the short entry before the late transition.
 
 Meters
 ~~~~~~
