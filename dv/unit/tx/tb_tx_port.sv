@@ -100,53 +100,53 @@ module tb_tx_port;
   ct_tx_port #(
       .PORT(PORT)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ready_i        (ready),
-      .now_i          (now),
-      .time_step_i    (time_step),
-      .port_cfg_i     (port_cfg),
-      .sched_cfg_i    (sched_cfg),
-      .ver_i          (ver),
-      .flip_i         (flip),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ready_i         (ready),
+      .now_i           (now),
+      .time_step_i     (time_step),
+      .port_cfg_i      (port_cfg),
+      .sched_cfg_i     (sched_cfg),
+      .ver_i           (ver),
+      .flip_i          (flip),
       .commit_pending_i(commit_pending),
-      .commit_eff_i   (commit_eff),
-      .commit_cancel_i(commit_cancel),
-      .gcl_written_i  (gcl_written),
-      .gcl_rd_en_o    (gcl_rd_en),
-      .gcl_rd_bank_o  (gcl_rd_bank),
-      .gcl_rd_addr_o  (gcl_rd_addr),
-      .gcl_rd_data_i  (gcl_rd_data),
-      .qhead_i        (qhead),
-      .deq_valid_o    (deq_valid),
-      .deq_o          (deq),
-      .deq_ready_i    (deq_ready),
-      .rsp_valid_i    (rsp_valid),
-      .rsp_i          (rsp),
-      .rd_valid_o     (rd_valid),
-      .rd_cell_o      (rd_cell),
-      .rd_urgent_o    (rd_urgent),
-      .rd_ready_i     (rd_ready),
-      .rd_data_valid_i(rd_data_valid),
-      .rd_data_i      (rd_data),
-      .rd_next_i      (rd_next),
-      .done_valid_o   (done_valid),
-      .done_o         (done),
-      .done_ready_i   (done_ready),
-      .tx_e_tdata_o   (tdata[0]),
-      .tx_e_tkeep_o   (tkeep[0]),
-      .tx_e_tlast_o   (tlast[0]),
-      .tx_e_tvalid_o  (tvalid[0]),
-      .tx_e_tready_i  (tready[0]),
-      .tx_p_tdata_o   (tdata[1]),
-      .tx_p_tkeep_o   (tkeep[1]),
-      .tx_p_tlast_o   (tlast[1]),
-      .tx_p_tvalid_o  (tvalid[1]),
-      .tx_p_tready_i  (tready[1]),
-      .hold_o         (hold),
-      .tx_express_o   (tx_express),
-      .tx_preempt_o   (tx_preempt),
-      .tx_bytes_o     (tx_bytes)
+      .commit_eff_i    (commit_eff),
+      .commit_cancel_i (commit_cancel),
+      .gcl_written_i   (gcl_written),
+      .gcl_rd_en_o     (gcl_rd_en),
+      .gcl_rd_bank_o   (gcl_rd_bank),
+      .gcl_rd_addr_o   (gcl_rd_addr),
+      .gcl_rd_data_i   (gcl_rd_data),
+      .qhead_i         (qhead),
+      .deq_valid_o     (deq_valid),
+      .deq_o           (deq),
+      .deq_ready_i     (deq_ready),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_i           (rsp),
+      .rd_valid_o      (rd_valid),
+      .rd_cell_o       (rd_cell),
+      .rd_urgent_o     (rd_urgent),
+      .rd_ready_i      (rd_ready),
+      .rd_data_valid_i (rd_data_valid),
+      .rd_data_i       (rd_data),
+      .rd_next_i       (rd_next),
+      .done_valid_o    (done_valid),
+      .done_o          (done),
+      .done_ready_i    (done_ready),
+      .tx_e_tdata_o    (tdata[0]),
+      .tx_e_tkeep_o    (tkeep[0]),
+      .tx_e_tlast_o    (tlast[0]),
+      .tx_e_tvalid_o   (tvalid[0]),
+      .tx_e_tready_i   (tready[0]),
+      .tx_p_tdata_o    (tdata[1]),
+      .tx_p_tkeep_o    (tkeep[1]),
+      .tx_p_tlast_o    (tlast[1]),
+      .tx_p_tvalid_o   (tvalid[1]),
+      .tx_p_tready_i   (tready[1]),
+      .hold_o          (hold),
+      .tx_express_o    (tx_express),
+      .tx_preempt_o    (tx_preempt),
+      .tx_bytes_o      (tx_bytes)
   );
 
   // test state
@@ -582,8 +582,8 @@ module tb_tx_port;
     case (port_cfg.speed)
       SPEED_10G: ps = 800;
       SPEED_2G5: ps = 3200;
-      SPEED_1G: ps = 8000;
-      default: ps = 80000;
+      SPEED_1G:  ps = 8000;
+      default:   ps = 80000;
     endcase
     return (bytes * ps + 999) / 1000;
   endfunction
@@ -602,8 +602,13 @@ module tb_tx_port;
     end
     room = close_from(index, f.tc) - now_prev[2];
     if (wire_time(f.wanted.size()) + 16 > room) begin
-      fail($sformatf("class %0d frame %0d of %0d bytes starts %0d ns before its close",
-                     f.tc, f.id, f.wanted.size(), room));
+      fail($sformatf(
+           "class %0d frame %0d of %0d bytes starts %0d ns before its close",
+           f.tc,
+           f.id,
+           f.wanted.size(),
+           room
+           ));
     end
     started_at[f.tc] = cycle;
   endtask
@@ -1161,8 +1166,9 @@ module tb_tx_port;
         if (offset >= cycle_time) break;
         stop = (index == entries.size() - 1) ? cycle_time : offset + longint'(entries[index].interval);
         if (stop > cycle_time) stop = cycle_time;
-        if (stop > offset) timeline.push_back('{start: start + offset, stop: start + stop,
-                                                gates: entries[index].gates});
+        if (stop > offset)
+          timeline.push_back('{start: start + offset, stop: start + stop,
+                             gates: entries[index].gates});
         offset = stop;
       end
       start += cycle_time;
@@ -1229,10 +1235,14 @@ module tb_tx_port;
     set_preempt(8'h02);
     wait_drained();
     entries = {};
-    entries.push_back('{op: GCL_SET_GATES, gates: 8'h80, interval: 32'($urandom_range(3000, 6000))});
-    entries.push_back('{op: GCL_SET_AND_HOLD, gates: 8'h00, interval: 32'($urandom_range(500, 2000))});
-    entries.push_back('{op: GCL_SET_AND_RELEASE, gates: 8'h02, interval: 32'($urandom_range(3000, 6000))});
-    entries.push_back('{op: GCL_SET_GATES, gates: 8'h00, interval: 32'($urandom_range(500, 2000))});
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h80,
+                      interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_AND_HOLD, gates: 8'h00,
+                      interval: 32'($urandom_range(500, 2000))});
+    entries.push_back('{op: GCL_SET_AND_RELEASE, gates: 8'h02,
+                      interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h00, interval: 32'($urandom_range(500, 2000))
+                      });
     sum = 0;
     foreach (entries[index]) sum += longint'(entries[index].interval);
     watch_openings = 8'h82;
@@ -1256,6 +1266,51 @@ module tb_tx_port;
     if (openings_checked < windows) fail($sformatf("only %0d openings", openings_checked));
   endtask
 
+  // Two express classes with adjacent windows, each kept backlogged with frames that fill
+  // its window, and a MAC that takes the express stream at line rate. The frame taken while
+  // the last one of a window is on the wire must fit after it, or it would hold the stream
+  // through the other class's window.
+  task automatic run_adjacent(int windows);
+    gcl_entry_t entries[$];
+    longint sum;
+    longint stop_at;
+    fast_services = 1'b1;
+    deq_ready_percent = 100;
+    done_ready_percent = 100;
+    mac_mode[0] = MAC_PACE_1G;
+    mac_mode[1] = MAC_FULL;
+    set_preempt(8'h00);
+    wait_drained();
+    entries = {};
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h80,
+                      interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h40,
+                      interval: 32'($urandom_range(3000, 6000))});
+    entries.push_back('{op: GCL_SET_GATES, gates: 8'h00, interval: 32'($urandom_range(500, 2000))
+                      });
+    sum = 0;
+    foreach (entries[index]) sum += longint'(entries[index].interval);
+    watch_openings = 8'hc0;
+    commit_list(entries, sum, longint'(now) + 5000);
+    stop_at = longint'(now) + windows * sum;
+    frames_target = 1 << 30;
+    while (longint'(now) < stop_at) begin
+      for (int tc = 6; tc < NUM_TC; tc++) begin
+        if (class_q[tc].size() < 3) begin
+          tx_frame f;
+          f = make_frame($urandom_range(60, 300), 0, 1'b0, 1'b1, 1'b0, 1'b0, tc_t'(tc));
+          void'(enqueue(f));
+        end
+      end
+      @(negedge clk);
+    end
+    watch_openings = '0;
+    wait_drained();
+    note = $sformatf("%s, %0d adjacent gate openings each started a frame 2 cycles later", note,
+                     openings_checked);
+    if (openings_checked < windows) fail($sformatf("only %0d openings", openings_checked));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "edits";
@@ -1265,7 +1320,7 @@ module tb_tx_port;
     apply_reset(5);
 
     case (test_name)
-      "edits":   run_edits();
+      "edits": run_edits();
       "random": begin
         foreach (class_weight[i]) class_weight[i] = $urandom_range(1, 8);
         set_preempt(8'($urandom));
@@ -1278,6 +1333,7 @@ module tb_tx_port;
       "latency": run_latency();
       "gates": run_gates(1500);
       "openings": run_openings(40);
+      "adjacent": run_adjacent(40);
       "rate": begin
         run_rate(64, RATE_LIMIT_64);
         run_rate(1518, RATE_LIMIT_1518);
@@ -1294,7 +1350,7 @@ module tb_tx_port;
         apply_reset(3);
         run_random(800, 1'b0);
       end
-      default:   fail($sformatf("unknown test %s", test_name));
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (20) @(negedge clk);
