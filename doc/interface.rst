@@ -1048,13 +1048,16 @@ check to the valid beat, so a frame whose first beat is taken when it becomes va
 before its gate closes. A scheduled frame that was chosen early enough starts 2 cycles
 after the first cycle whose block time is at or after its gate's opening time.
 
-Frames are chosen for the egress contexts ahead of their gates. The scheduler checks the
-gate and the guard band at the look-ahead time ``now + 64`` ns (the egress lead), so the
-chosen frame's first cells are read while the gate is still closed, and the first beat is
-held in the context until the check above passes. A frame chosen for a window in which it
-does not fit when its stream becomes free (because the previous frame ran long) waits in its
-context for the next window of its class in which it fits, and the stream is blocked until
-then.
+Frames are chosen for the egress contexts ahead of their gates, so the first cells of a
+chosen frame are read while its gate is still closed, and the first beat is held in the
+context until the check above passes. The scheduler checks gate ``c`` at the look-ahead time
+``now + 256`` ns (the egress lead) and the guard band as ``W + 16 <= E(c) - B``, with
+``E(c)`` seen from the look-ahead time and ``B`` the latest of ``now + 252`` ns, 1 ns before
+the opening of gate ``c`` when it opens after that, and the time at which the frames already
+held on the class's stream end at line rate. A context takes no new frame while the frame
+it holds waits for its gate. A frame that no longer fits when its stream becomes free,
+because the MAC took the previous frame slower than the line rate, waits in its context for
+the next window of its class in which it fits, and the stream is blocked until then.
 
 ``hold_o`` follows the hold state, advanced by the port's PORT_HOLD_ADV (``A_h``) and
 PORT_REL_ADV (``A_r``) in nanoseconds. With ``t = now(m - 2)`` and ``H(x)`` the hold state
@@ -2285,7 +2288,8 @@ the setup phase of the ARM write. If a table command is busy at the ARM write, t
 waits armed and the same decision is made in the cycle after the command ends, with
 ``now`` of that cycle.
 
-* If COMMIT_TIME is at or after ``now + 4000``, the effective time is COMMIT_TIME.
+* If COMMIT_TIME, an unsigned block time, is at or after ``now + 4000``, the effective
+  time is COMMIT_TIME.
 * Else, if COMMIT_CYCLE is zero, the arm fails. The commit is not armed, and COMMIT_STATUS
   bit 3 and IRQ_STATUS bit 1 are set.
 * Else the effective time is the first ``COMMIT_TIME + N * COMMIT_CYCLE`` at or after

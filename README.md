@@ -77,7 +77,7 @@ tree, the line says so.
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
 | full load on all eight ports, 64-byte unicast | no loss at 20,000 frames per port (160,056 frames), on the tree before the gate control list, meter and recovery merge | no loss at 20,000 frames per port | `make target-load` |
 | full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
-| scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
+| scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
@@ -99,8 +99,9 @@ Each line gives the issue and its reason.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
 - In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The testbench takes a frame's first-byte time two cycles after the cycle its first beat is accepted, so the model binds such a frame to the new version where the design, as specified, binds it to the old one. With that time corrected, the 40-commit run still shows three extra DROP_GATE_CLOSED frames, from random gate lists whose intervals can be shorter than the 12 us of exact evaluation. The 200-commit run was not repeated. The CI version of that test runs 4 commits and passes.
+- The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
-- A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
+- A frame that no longer fits when its stream becomes free, because the MAC took the previous frame slower than the line rate, waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
 - The minimum stream gate interval for exact first-byte evaluation is 12 us, because the gate engine visits a gate every 4 cycles.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
@@ -112,7 +113,6 @@ Each line gives the issue and its reason.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
-- The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The Yosys elaboration of the whole design takes 15 to 20 minutes, most of it in the front end's process pruning of the flattened design, so CI runs it beside the tests and the 15-minute aim for `.ci/run` is likely missed.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
