@@ -1169,8 +1169,9 @@ cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 Every product and sum is exact, so no credit is lost to rounding, and the only rounding is
 the ceiling in ``W``. A queue holds a frame from the cycle after the frame's admission
 until the cycle after its selection. Gate ``c`` in cycle ``k`` is the state of the port's
-list at ``now(k - 1)``, as the start check sees it (see `Gates and hold at the port`_). A credit above ``Hc`` (after a commit that lowers ``H``) is held while the
-class's queue is empty and brought down to ``Hc`` in the first cycle of rule 3.
+list at ``now(k - 1)``, as the start check sees it (see `Gates and hold at the port`_). A
+credit above ``Hc`` (after a commit that lowers ``H``) is held while the class's queue is
+empty and brought down to ``Hc`` in the first cycle of rule 3.
 
 The shaper runs the rules of cycle ``k`` in a pipeline and holds their result from cycle
 ``k + 7`` on, and the choice sees that credit in the same cycle. So that a selection is
@@ -1200,8 +1201,13 @@ first beat therefore places it within 4 cycles, and it predicts the start of eac
 a backlogged shaped class on an otherwise idle port to within 16 cycles.
 
 The choice is made ahead of the start, when the stream's egress context can take a frame
-(see `Gates and hold at the port`_). A shaped class whose credit turns positive after a
-lower class was chosen for the stream waits behind that frame.
+(see `Gates and hold at the port`_). On a busy stream that is when every cell of the frame
+ahead has been requested, about two cells before that frame ends, so the window of a frame
+chosen there starts that much before the frame's own start. A shaped class whose credit
+turns positive after a lower class was chosen for the stream waits behind that frame. The
+guard band is one of the conditions of the choice: a frame whose credit reaches zero too
+late in a window to end before the gate closes is chosen in a later window, as soon as its
+gate and guard band allow it, with its credit frozen while the gate is closed.
 
 Commits and time steps
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1212,9 +1218,9 @@ In the cycle of the restart ``C`` and ``Wr`` become 0 and no other rule runs, ex
 a frame of the new class selected in that cycle is charged by rule 1 from ``C = 0``. Every
 other shaper keeps its credit and window. Because the pipeline reads the parameters when
 each stage runs, new slopes and limits apply to the rules of cycles from 4 cycles before
-the flip on, rather than exactly from the flip. A time step does not change any credit. The cycle in which the block time jumps counts no time, and the gates
-closed by the restart of the port's list (see `Time steps`_) freeze the credit until the
-list runs again.
+the flip on, rather than exactly from the flip. A time step does not change any credit. The
+cycle in which the block time jumps counts no time, and the gates closed by the restart of
+the port's list (see `Time steps`_) freeze the credit until the list runs again.
 
 Registers
 ---------
