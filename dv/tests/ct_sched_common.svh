@@ -305,6 +305,8 @@ localparam longint unsigned CBS_CHOICE_DELAY = 8;
 localparam longint unsigned CBS_START_SLACK = 16;
 localparam longint unsigned CBS_ADMIT_CYCLES = 64;
 localparam longint unsigned CBS_QUEUED_MARGIN = 256;
+localparam longint unsigned CBS_SPACING = 7;
+localparam longint unsigned CBS_GATE_LEAD = 25;
 
 typedef struct {
   int unsigned     id;
@@ -316,6 +318,7 @@ typedef struct {
   int unsigned     stream_class;
   longint          wire_ns;
   bit              busy;
+  bit              held;
 } cbs_frame_t;
 
 typedef struct {
@@ -327,6 +330,8 @@ typedef struct {
 int unsigned cbs_checked_starts;
 int unsigned cbs_checked_credits;
 int unsigned cbs_frozen_starts;
+int unsigned cbs_held_starts;
+string cbs_held_reason;
 
 // both shapers of a port share PORT_CBS_CTRL, so the other one is taken from the admin bank
 task automatic cbs_write(input int unsigned port, input int unsigned shaper, input cbs_cfg_t c);
@@ -346,6 +351,7 @@ endtask
 // frames of a class seen at a port from a cycle on, in start order, with the stream state
 function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e speed,
                                    longint unsigned from_cycle, ref cbs_frame_t frames[$]);
+  string why;
   frames.delete();
   foreach (tx_events[port][i]) begin
     ct_tb_tx_event e;
@@ -376,6 +382,11 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
       end
     end
     f.busy = f.stream_free + CBS_SELECT_LEAD >= f.valid;
+
+    // a frame that failed the start rule in the cycle before it became valid waited for its gate
+    f.held = !sched.may_start(port, int'(tc), int'(e.length), block_time_of(e.valid_cycle - 3),
+                              block_time_of(e.valid_cycle - 4), 0, why);
+    if (f.held) cbs_held_reason = why;
     frames.push_back(f);
   end
   frames.sort with (item.valid);
@@ -420,7 +431,9 @@ endfunction
 // frame chosen on an idle stream must start within 16 cycles of 20 cycles after the cycle in
 // which its credit reached zero (selection 8 cycles after it, first beat 12 after that). A
 // frame chosen while its stream was busy may have been chosen anywhere after the start of the
-// frame before it, so it is replayed at both ends of that span.
+// frame before it, so it is replayed at both ends of that span, and so is a frame that waited
+// for its gate, chosen up to the egress lead before it. The highest credit a frame can have
+// seen is that of the early replay plus the idle slope over the span.
 function automatic void sched_check_shaper(int unsigned port, int unsigned shaper,
                                            longint unsigned from_cycle);
   cbs_cfg_t cfg;
@@ -441,10 +454,12 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
   end
   foreach (frames[i]) begin
     late_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
-    if (frames[i].busy && i > 0) begin
+    if ((frames[i].busy || frames[i].held) && i > 0) begin
       longint unsigned earliest;
-      earliest = (frames[i].stream_valid > early_select[i-1]) ? frames[i].stream_valid :
-          early_select[i-1] + 1;
+      earliest = late_select[i];
+      if (frames[i].held) earliest = frames[i].valid - CBS_SELECT_LEAD - CBS_GATE_LEAD;
+      if (frames[i].busy && frames[i].stream_valid < earliest) earliest = frames[i].stream_valid;
+      if (earliest < early_select[i-1] + CBS_SPACING) earliest = early_select[i-1] + CBS_SPACING;
       early_select.push_back((earliest < late_select[i]) ? earliest : late_select[i]);
     end else begin
       early_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
@@ -457,9 +472,12 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
   for (int i = 1; i < frames.size(); i++) begin
     longint unsigned low;
     longint unsigned high;
-    if (late[i].credit_at_select < -tolerance) begin
-      tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d", port, cfg.tc,
-                         frames[i].id, late[i].credit_at_select));
+    longint highest;
+    highest = early[i].credit_at_select + longint'(cfg.idle_slope) *
+        (block_time_of(late_select[i]) - block_time_of(early_select[i]));
+    if (highest < -tolerance) begin
+      tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d at most", port,
+                         cfg.tc, frames[i].id, highest));
     end
     cbs_checked_credits++;
 
@@ -470,7 +488,9 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
       tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
                          port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
     end
-    if (frames[i].busy || frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
+    if (frames[i].held) cbs_held_starts++;
+    if (frames[i].busy || frames[i].held) continue;
+    if (frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
     if (early[i].eligible == 0 || late[i].eligible == 0) begin
       tb_error($sformatf("port %0d class %0d: frame %0d started before its credit allowed", port,
                          cfg.tc, frames[i].id));

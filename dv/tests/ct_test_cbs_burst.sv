@@ -14,6 +14,7 @@ task automatic test_cbs_burst();
   sched_start();
   cbs_checked_starts = 0;
   cbs_checked_credits = 0;
+  cbs_held_starts = 0;
   foreach (PORTS[i]) begin
     port_bps = ct_wire::rate_mbps(sched.speed[PORTS[i]]) * 1_000_000;
     cbs_write(PORTS[i], 1, ct_cbs_shaper::settings(3'(TC), port_bps / 4, port_bps, LOW_BITS,
@@ -39,8 +40,8 @@ task automatic test_cbs_burst();
     sched_check_shaper(PORTS[i], 1, from_cycle);
     sched_check_rate(PORTS[i], 1, from_cycle, 1'b1);
   end
-  $display("shaped frames: %0d credits and %0d starts checked", cbs_checked_credits,
-           cbs_checked_starts);
+  $display("shaped frames: %0d credits and %0d starts checked, %0d held for their gate %s",
+           cbs_checked_credits, cbs_checked_starts, cbs_held_starts, cbs_held_reason);
   sched_check_class_counters();
   sched_report();
 endtask

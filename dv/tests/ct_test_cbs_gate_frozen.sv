@@ -15,6 +15,7 @@ task automatic test_cbs_gate_frozen();
   sched_start();
   cbs_checked_starts = 0;
   cbs_checked_credits = 0;
+  cbs_held_starts = 0;
   cbs_frozen_starts = 0;
   foreach (PORTS[i]) begin
     scale = (sched.speed[PORTS[i]] == SPEED_10G) ? 1 : 10;
@@ -42,8 +43,8 @@ task automatic test_cbs_gate_frozen();
     sched_check_shaper(PORTS[i], 0, from_cycle);
     sched_check_rate(PORTS[i], 0, from_cycle, 1'b0);
   end
-  $display("shaped frames: %0d credits and %0d starts checked, %0d after a closed gate",
-           cbs_checked_credits, cbs_checked_starts, cbs_frozen_starts);
+  $display("shaped frames: %0d credits and %0d starts checked, %0d after a closed gate, %0d held",
+           cbs_checked_credits, cbs_checked_starts, cbs_frozen_starts, cbs_held_starts);
   if (cbs_frozen_starts < FRAMES) begin
     tb_error($sformatf("only %0d shaped starts followed a closed gate", cbs_frozen_starts));
   end

@@ -12,6 +12,7 @@ task automatic test_cbs_idle_slope();
   sched_start();
   cbs_checked_starts = 0;
   cbs_checked_credits = 0;
+  cbs_held_starts = 0;
   foreach (PORTS[i]) begin
     port_bps = ct_wire::rate_mbps(sched.speed[PORTS[i]]) * 1_000_000;
     cbs_write(PORTS[i], 0, ct_cbs_shaper::settings(3'd6, port_bps * 3 / 10, port_bps,
@@ -37,8 +38,8 @@ task automatic test_cbs_idle_slope();
       sched_check_rate(PORTS[i], shaper, from_cycle, 1'b1);
     end
   end
-  $display("shaped frames: %0d credits and %0d starts checked", cbs_checked_credits,
-           cbs_checked_starts);
+  $display("shaped frames: %0d credits and %0d starts checked, %0d held for their gate %s",
+           cbs_checked_credits, cbs_checked_starts, cbs_held_starts, cbs_held_reason);
   if (cbs_checked_starts < FAST_FRAMES + SLOW_FRAMES) begin
     tb_error($sformatf("only %0d shaped starts were on an idle stream", cbs_checked_starts));
   end
