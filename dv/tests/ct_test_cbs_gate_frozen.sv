@@ -15,6 +15,7 @@ task automatic test_cbs_gate_frozen();
   sched_start();
   cbs_checked_starts = 0;
   cbs_checked_credits = 0;
+  cbs_held_starts = 0;
   cbs_frozen_starts = 0;
   foreach (PORTS[i]) begin
     scale = (sched.speed[PORTS[i]] == SPEED_10G) ? 1 : 10;
@@ -28,7 +29,10 @@ task automatic test_cbs_gate_frozen();
   end
   sched_commit_at(block_now + 20_000);
   from_cycle = cycle_at(sched_effective_ns);
-  wait_until_ns(sched_effective_ns + 1_000);
+
+  // the first frames arrive just before an opening on both ports, so that the start of each
+  // later frame drifts through the window without reaching its close
+  wait_until_ns(sched_effective_ns + 45_000);
 
   for (int i = 0; i < FRAMES; i++) begin
     foreach (PORTS[p]) void'(sched_send(PORTS[p] ^ 1, PORTS[p], TC, BYTES + VLAN_TAG_BYTES));
@@ -39,8 +43,8 @@ task automatic test_cbs_gate_frozen();
     sched_check_shaper(PORTS[i], 0, from_cycle);
     sched_check_rate(PORTS[i], 0, from_cycle, 1'b0);
   end
-  $display("shaped frames: %0d credits and %0d starts checked, %0d after a closed gate",
-           cbs_checked_credits, cbs_checked_starts, cbs_frozen_starts);
+  $display("shaped frames: %0d credits and %0d starts checked, %0d after a closed gate, %0d held",
+           cbs_checked_credits, cbs_checked_starts, cbs_frozen_starts, cbs_held_starts);
   if (cbs_frozen_starts < FRAMES) begin
     tb_error($sformatf("only %0d shaped starts followed a closed gate", cbs_frozen_starts));
   end
