@@ -229,6 +229,12 @@ module ct_cbs
       end
     end
 
+    logic [PROD_W-1:0] product;
+    credit_t cap;
+
+    assign product = PROD_W'(prod_lo4_q[s]) + (PROD_W'(prod_hi4_q[s]) << SPLIT);
+    assign cap = cap_hi4_q[s] ? limit_of(cfg1_q[s].hi_credit) : '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mode5_q[s]   <= MODE_HOLD;
@@ -237,10 +243,6 @@ module ct_cbs
         inc5_q[s]    <= '0;
         cap5_q[s]    <= '0;
       end else begin
-        logic [PROD_W-1:0] product;
-        credit_t cap;
-        product = PROD_W'(prod_lo4_q[s]) + (PROD_W'(prod_hi4_q[s]) << SPLIT);
-        cap = cap_hi4_q[s] ? limit_of(cfg1_q[s].hi_credit) : '0;
         mode5_q[s] <= mode4_q[s];
         charge5_q[s] <= (product > PROD_W'(CHARGE_MAX)) ? CHARGE_MAX : credit_t'(product);
         thr5_q[s] <= cap - credit_t'(inc4_q[s]);
