@@ -348,6 +348,21 @@ task automatic cbs_write(input int unsigned port, input int unsigned shaper, inp
   u_apb.port_write(port, REG_PORT_CBS_CTRL, ct_model::class_reg_value(now, REG_PORT_CBS_CTRL));
 endtask
 
+// every shaper and maximum SDU register of a port in both banks, against the model
+task automatic cbs_read_back(input int unsigned port);
+  logic [APB_DW-1:0] value;
+  int unsigned set;
+  set = 0;
+  for (int offset = int'(REG_PORT_CBS_CTRL); offset < int'(REG_OPER_OFFSET); offset += 4) begin
+    if (!ct_model::is_class_reg(16'(offset))) continue;
+    u_apb.read_ok(REG_PORT_BASE + 16'(port) * REG_PORT_STRIDE + 16'(offset), value);
+    u_apb.read_ok(REG_PORT_BASE + 16'(port) * REG_PORT_STRIDE + REG_OPER_OFFSET + 16'(offset),
+                  value);
+    if (value != 0) set++;
+  end
+  $display("port %0d: %0d shaper and maximum SDU registers set", port, set);
+endtask
+
 // frames of a class seen at a port from a cycle on, in start order, with the stream state
 function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e speed,
                                    longint unsigned from_cycle, ref cbs_frame_t frames[$]);
@@ -475,6 +490,14 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     longint highest;
     highest = early[i].credit_at_select + longint'(cfg.idle_slope) *
         (block_time_of(late_select[i]) - block_time_of(early_select[i]));
+    if ($test$plusargs("cbs_trace")) begin
+      $display("cbs port %0d class %0d frame %0d: wire %0d valid %0d free %0d busy %0d held %0d %s",
+               port, cfg.tc, frames[i].id, frames[i].wire_ns, frames[i].valid,
+               frames[i].stream_free, frames[i].busy, frames[i].held, $sformatf(
+               "admit %0d select %0d..%0d eligible %0d..%0d credit %0d..%0d",
+               frames[i].admit, early_select[i], late_select[i], early[i].eligible,
+               late[i].eligible, early[i].credit_at_select, late[i].credit_at_select));
+    end
     if (highest < -tolerance) begin
       tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d at most", port,
                          cfg.tc, frames[i].id, highest));

@@ -29,6 +29,7 @@ task automatic test_cbs_gate_frozen();
   end
   sched_commit_at(block_now + 20_000);
   from_cycle = cycle_at(sched_effective_ns);
+  foreach (PORTS[i]) cbs_read_back(PORTS[i]);
 
   // the first frames arrive just before an opening on both ports, so that the start of each
   // later frame drifts through the window without reaching its close

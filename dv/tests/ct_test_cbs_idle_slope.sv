@@ -22,6 +22,7 @@ task automatic test_cbs_idle_slope();
   end
   sched_commit_at(block_now + 20_000);
   from_cycle = cycle_at(sched_effective_ns);
+  foreach (PORTS[i]) cbs_read_back(PORTS[i]);
   wait_until_ns(sched_effective_ns + 1_000);
 
   for (int i = 0; i < FAST_FRAMES; i++) begin
