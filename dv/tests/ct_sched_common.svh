@@ -513,12 +513,12 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     end
     if (frames[i].held) cbs_held_starts++;
     if (frames[i].busy || frames[i].held) continue;
-    if (frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
     if (early[i].eligible == 0 || late[i].eligible == 0) begin
       tb_error($sformatf("port %0d class %0d: frame %0d started before its credit allowed", port,
                          cfg.tc, frames[i].id));
       continue;
     end
+    if (frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
     low  = early[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD - CBS_START_SLACK;
     high = late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
     cbs_checked_starts++;
