@@ -377,7 +377,7 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
       continue;
     f.id = e.id;
     f.valid = e.valid_cycle;
-    f.admit = sent_last_cycle.exists(e.id) ? sent_last_cycle[e.id] + CBS_ADMIT_CYCLES : 0;
+    f.admit = sent_last_cycle.exists(e.id) ? sent_last_cycle[e.id] : 0;
     f.wire_ns = ct_wire::frame_ns(int'(e.length), speed);
     f.stream_free = 0;
     f.stream_valid = 0;
@@ -413,6 +413,7 @@ endfunction
 function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint unsigned from_cycle,
                                    const ref cbs_frame_t frames[$],
                                    const ref longint unsigned selected[$],
+                                   input longint unsigned admit_delay,
                                    ref cbs_replay_t result[$]);
   ct_cbs_shaper shaper;
   int unsigned next;
@@ -435,7 +436,7 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     end
 
     // a selected frame still counts as queued in the cycle after its selection
-    queued = frames[next].admit < k || (next > 0 && k == selected[next-1] + 1);
+    queued = frames[next].admit + admit_delay < k || (next > 0 && k == selected[next-1] + 1);
     if (!open) result[next].gate_closed = 1'b1;
     shaper.advance(block_time_of(k) - block_time_of(k - 1), queued, open);
     if (queued && shaper.credit >= 0 && result[next].eligible == 0) result[next].eligible = k;
@@ -447,8 +448,9 @@ endfunction
 // which its credit reached zero (selection 8 cycles after it, first beat 12 after that). A
 // frame chosen while its stream was busy may have been chosen anywhere after the start of the
 // frame before it, so it is replayed at both ends of that span, and so is a frame that waited
-// for its gate, chosen up to the egress lead before it. The highest credit a frame can have
-// seen is that of the early replay plus the idle slope over the span.
+// for its gate, chosen up to the egress lead before it. The early replay also takes each frame
+// as queued from its last beat at ingress and the late one 64 cycles after it. The highest
+// credit a frame can have seen is that of the early replay plus the idle slope over the span.
 function automatic void sched_check_shaper(int unsigned port, int unsigned shaper,
                                            longint unsigned from_cycle);
   cbs_cfg_t cfg;
@@ -480,8 +482,8 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
       early_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
     end
   end
-  cbs_replay(port, cfg, from_cycle, frames, late_select, late);
-  cbs_replay(port, cfg, from_cycle, frames, early_select, early);
+  cbs_replay(port, cfg, from_cycle, frames, late_select, CBS_ADMIT_CYCLES, late);
+  cbs_replay(port, cfg, from_cycle, frames, early_select, 0, early);
   tolerance = longint'(cfg.idle_slope) * 25 / 2;
 
   for (int i = 1; i < frames.size(); i++) begin
@@ -506,7 +508,7 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
 
     // a lower class chosen after the frame before it started, while this class had credit
     if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible != 0 &&
-        frames[i].admit + CBS_QUEUED_MARGIN < late[i].eligible &&
+        frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN < late[i].eligible &&
         late[i].eligible + CBS_CHOICE_DELAY < frames[i].stream_valid_before) begin
       tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
                          port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
@@ -518,7 +520,7 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
                          cfg.tc, frames[i].id));
       continue;
     end
-    if (frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
+    if (frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN > early[i].eligible) continue;
     low  = early[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD - CBS_START_SLACK;
     high = late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
     cbs_checked_starts++;
