@@ -307,7 +307,7 @@ class ct_model;
   // time and commit
   function void advance_time(longint now);
     if (now > now_ns) now_ns = now;
-    if (armed && now_ns >= longint'(effective)) flip();
+    if (armed && 64'(now_ns) >= effective) flip();
     tsn.advance(now_ns);
   endfunction
 
@@ -346,13 +346,15 @@ class ct_model;
     return now_ns < arm_ns + arm_settle_ns;
   endfunction
 
+  // COMMIT_TIME and the block time are unsigned, so a base time written below zero reads as a
+  // time far in the future
   function void arm(longint now);
-    longint target;
-    longint steps;
+    logic [63:0] target;
+    logic [63:0] steps;
     arm_ns     = now;
     arm_failed = 0;
-    target     = now + longint'(COMMIT_LEAD_NS);
-    if (longint'(commit_time) >= target) begin
+    target     = 64'(now) + 64'(COMMIT_LEAD_NS);
+    if (commit_time >= target) begin
       effective = commit_time;
     end else if (commit_cycle == 0) begin
       last_arm_error = 1;
@@ -360,8 +362,8 @@ class ct_model;
       irq_status[IRQ_COMMIT_ERROR] = 1'b1;
       return;
     end else begin
-      steps     = (target - longint'(commit_time) + longint'(commit_cycle) - 1) / longint'(commit_cycle);
-      effective = commit_time + 64'(steps) * 64'(commit_cycle);
+      steps     = (target - commit_time + 64'(commit_cycle) - 1) / 64'(commit_cycle);
+      effective = commit_time + steps * 64'(commit_cycle);
     end
     armed          = 1;
     last_arm_error = 0;
@@ -565,7 +567,7 @@ class ct_model;
     kind      = reg_kind(addr, banked);
     // the bench time runs three cycles ahead of the block time, so the design flips a little
     // after the model
-    near_flip = (armed && longint'(effective) - now < lookup_window_ns) ||
+    near_flip = (armed && effective < 64'(now + lookup_window_ns)) ||
         now - flip_ns < lookup_window_ns;
     if (kind == 0 || addr[1:0] != 2'b00) begin
       if (!observed_error) begin

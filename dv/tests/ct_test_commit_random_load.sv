@@ -218,7 +218,9 @@ task automatic random_commit(ref int unsigned changes[string]);
 endtask
 
 // A past base time is placed so that the boundary it rolls to is at least a quarter cycle clear
-// of now plus the lead, because the design takes now a few cycles before the bench. Both forms
+// of now plus the lead, because the design takes now a few cycles before the bench. Early in a
+// run a base time would fall below zero, which reads as a time far in the future, so the
+// future form is taken instead. Both forms
 // keep the stream gate rules exact for a gate written in the staging: no cycle of its old list
 // starts near the arm write, where its stretch decision would be in doubt, and the effective
 // time lies at least GATE_EXACT_NS after the gate's last transition, so a cut leaves no short
@@ -238,7 +240,7 @@ task automatic random_commit_time(ref int unsigned changes[string], output longi
     cycles = longint'($urandom_range(3, 2));
     time_ns = now + 64'(COMMIT_LEAD_NS) - cycles * cycle_ns - fraction;
     effective = now + 64'(COMMIT_LEAD_NS) + cycle_ns - fraction;
-    if (gate_effective_clear(effective)) begin
+    if (time_ns >= 0 && gate_effective_clear(effective)) begin
       changes["commits at a past base time"]++;
       return;
     end
