@@ -98,7 +98,6 @@ Each line gives the issue and its reason.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
 - In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The cause is not yet traced to the design's version binding or to the testbench's time reference, and the 200-commit run was not repeated after a testbench fix. The CI version of that test runs 4 commits and passes.
 - The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
-- The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail (a sequence number passes twice within the history on one port, and fewer distinct numbers leave than predicted). Not yet traced to the design or the model.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
