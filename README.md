@@ -96,14 +96,13 @@ Each line gives the issue and its reason.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
-- In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The cause is not yet traced to the design's version binding or to the testbench's time reference, and the 200-commit run was not repeated after a testbench fix. The CI version of that test runs 4 commits and passes.
 - The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
 - The minimum stream gate interval for exact first-byte evaluation is 12 us, because the gate engine visits a gate every 4 cycles.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
-- The target-4 test covers stream tables, VLAN sets, forwarding masks and priority maps in its random commits, and not port gate control lists.
+- The random commit tests of target 4 leave oversize blocking, splitting, the hold and release advances and the port speeds unchanged. The port lists they commit close at most one class for 1 to 3 us in one list of four, because longer closures would hold back more traffic than full load leaves room for.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
 - `ct_fdb.sv` (944 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
