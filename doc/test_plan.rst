@@ -12,6 +12,10 @@ pcaps as an independent header parser (``dv/tools/tshark_check.py``). The flow r
 the model alone and through the switch (pcap_tshark). Expected values come from the model or
 from an independent reference inside a unit testbench, never from the design.
 
+The receive model stamps every frame with the block time of the cycle in which its first
+beat is accepted, that is the PTP input of three cycles earlier. The model binds the frame
+to its version and looks up its stream gate at that time, as the specification does.
+
 Top-level tests
 ---------------
 
