@@ -93,6 +93,12 @@ task automatic test_commit_random_all();
   drain_and_check();
   commit_check_starts();
   commit_watch = 1'b0;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (sched_next_event[port] != tx_events[port].size()) begin
+      tb_error($sformatf("port %0d: %0d frame starts left unchecked", port,
+                         tx_events[port].size() - sched_next_event[port]));
+    end
+  end
 
   // the anchor streams lost and doubled nothing
   for (int port = 0; port < NUM_PORTS; port++) begin
