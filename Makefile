@@ -37,11 +37,11 @@ lint-tb:
 lint-format:
 	verible-verilog-format --verify --inplace $(RTL_SRC) rtl/ct_ram_sp_asap7.sv rtl/ct_assert.svh
 
-# the slang front end of yosys reports variables that are never driven
+# slang reports variables that are never driven, then Yosys checks every unit and the top side by
+# side (lint/elab.ys says what is checked where)
+ELAB_JOBS ?= 4
 elab:
-	mkdir -p $(BUILD)/elab
-	slang --top ct_switch -f $(RTL_F) -Wunassigned-variable -Werror=unassigned-variable
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s lint/elab.ys
+	TMPDIR=/tmp bash lint/elab.sh $(BUILD)/elab $(ELAB_JOBS)
 
 test:
 	bash dv/run_all.sh $(BUILD)
@@ -52,11 +52,13 @@ test-unit:
 test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
-# both full loads at once
+# both full loads at once, on a build of their own with the design spread over LOAD_THREADS threads
+LOAD_THREADS ?= 4
 target-load:
 	mkdir -p $(BUILD)
 	grep '^target_load' dv/tests/targets.list > $(BUILD)/target_load.list
-	bash dv/tb/run.sh $(BUILD)/top $(BUILD)/target_load.list 2
+	SIM_THREADS=$(LOAD_THREADS) SIM_CFLAGS=-O2 bash dv/tb/run.sh $(BUILD)/top_load --compile
+	bash dv/tb/run.sh $(BUILD)/top_load --list $(BUILD)/target_load.list 2
 
 # scheduled starts over random lists, outside CI; prints the worst start delay
 target-gate:

@@ -67,11 +67,19 @@ package ct_pkg;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
   localparam int unsigned COMMIT_LEAD_NS = 4000;
   localparam int unsigned EGRESS_LEAD_CYCLES = 16;
-  localparam int unsigned EGRESS_LEAD_NS = 64;
+  localparam int unsigned EGRESS_LEAD_NS = 256;
   localparam int unsigned GCL_RESTART_LEAD_NS = 1000;
   localparam int unsigned GUARD_MARGIN_NS = 16;
   localparam int unsigned GCL_LEN_W = GCL_AW + 1;
   localparam int unsigned HOLD_ADV_W = 12;
+
+  // credit-based shapers: slopes in 2^-20 bit per ns, limits in bits, credit in 2^-20 bit
+  localparam int unsigned NUM_SHAPERS = 2;
+  localparam int unsigned CBS_SLOPE_W = 24;
+  localparam int unsigned CBS_LIMIT_W = 20;
+  localparam int unsigned CBS_FRAC_W = 20;
+  localparam int unsigned CBS_CREDIT_W = 43;
+  localparam int unsigned NUM_CLASS_CNT = 2 * NUM_TC;
 
   // register and table access
   localparam int unsigned APB_AW = 16;
@@ -270,6 +278,22 @@ package ct_pkg;
   } fdb_entry_t;
 
   typedef struct packed {
+    vid_t vid;
+    mac_t mac;
+  } fdb_key_t;
+
+  // forwarding database slot. valid and ports are indexed by bank. Static entries use ports,
+  // learned ones port and age.
+  typedef struct packed {
+    logic [1:0]                valid;
+    logic                      is_static;
+    port_t                     port;
+    logic [FDB_AGE_W-1:0]      age;
+    logic [1:0][NUM_PORTS-1:0] ports;
+    fdb_key_t                  key;
+  } fdb_row_t;
+
+  typedef struct packed {
     port_mask_t untagged;
     port_mask_t member;
   } vlan_entry_t;
@@ -314,6 +338,22 @@ package ct_pkg;
     logic [HOLD_ADV_W-1:0] hold_adv;
     logic [HOLD_ADV_W-1:0] rel_adv;
   } sched_cfg_t;
+
+  // one credit-based shaper of a port
+  typedef struct packed {
+    logic                   enable;
+    logic [TC_W-1:0]        tc;
+    logic [CBS_SLOPE_W-1:0] idle_slope;
+    logic [CBS_SLOPE_W-1:0] send_slope;
+    logic [CBS_LIMIT_W-1:0] hi_credit;
+    logic [CBS_LIMIT_W-1:0] lo_credit;
+  } cbs_cfg_t;
+
+  // per-class scheduling registers of a port, banked like port_cfg_t
+  typedef struct packed {
+    cbs_cfg_t [NUM_SHAPERS-1:0] shaper;
+    len_t [NUM_TC-1:0]          max_sdu;
+  } class_cfg_t;
 
   // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
   typedef struct packed {
@@ -569,6 +609,15 @@ package ct_pkg;
     gate_state_t state;
   } gate_list_entry_t;
 
+  // what a gate query needs: the state before t1, from t1, and from t2
+  typedef struct packed {
+    gate_state_t s0;
+    time_t       t1;
+    gate_state_t s1;
+    time_t       t2;
+    gate_state_t s2;
+  } gate_view_t;
+
   typedef struct packed {
     logic        mark_red_en;
     logic        drop_yellow;
@@ -663,6 +712,15 @@ package ct_pkg;
       SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
       default: return WIRE_NS_W'(product >> 18);
     endcase
+  endfunction
+
+  function automatic gate_state_t gate_state_at(input gate_view_t view, input time_t at);
+    if (at < view.t1) begin
+      return view.s0;
+    end else if (at < view.t2) begin
+      return view.s1;
+    end
+    return view.s2;
   endfunction
 
   function automatic int unsigned clog2_min1(input int unsigned value);

@@ -42,28 +42,29 @@ fail, are listed under known issues.
 | filtering and policing | stream filters with maximum SDU and oversize blocking, 256 stream gates with lists from a shared pool of 1,024 entries and internal priority values, 512 two-rate three-color meters (color aware, coupling, drop on yellow, mark all red), per-stream filter counters |
 | replication and elimination | sequence generation for 1,024 streams, splitting to a port set, sequence recovery (vector with a history of 1 to 32, match), reset timeout, latent error detection, recovery counters, separate recovery states for streams changed by a commit |
 | buffer and queues | 4,096 cells with even write and odd read slots, linked free list with one-write splice, frame table by head cell, 64 queues with head caches, multicast reference counts, per-queue and per-port admission |
-| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, strict priority per stream, per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
-| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel, per-port counters with 64-bit byte counters, interrupt |
+| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, two credit-based shapers per port (idle and send slopes, high and low credit, credit frozen while the class gate is closed), strict priority among eligible classes per stream, per-class maximum SDU at admission (DROP_OVERRUN), per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
+| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel, per-port counters with 64-bit byte counters, per-port and per-class transmit and drop counters, interrupt |
 
 ## Building and testing
 
 The EDA tools are the ones on the path of the reference machine (Verilator 5.052, slang, Yosys with
-`read_slang`, Verible). `.ci/run` installs tshark and scapy, then runs the four targets below.
+`read_slang`, Verible). `.ci/run` installs tshark, ccache and scapy, then runs the four targets below.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
-| `make elab` | slang unassigned-variable check, then Yosys: hierarchy, `check -assert` (loops, multiple drivers) and a latch search |
+| `make elab` | slang unassigned-variable check over the whole design, then Yosys `check -assert` (loops, multiple drivers) and a latch search on every unit of `ct_switch` as its own top and on the top with the units as blackboxes, side by side (`lint/elab.ys` says what is checked where) |
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests |
-| `make target-load` | the full-load target at 20,000 frames per port (outside per-landing CI) |
+| `make target-load` | the full-load target at 20,000 frames per port, on a build of its own with the design on four threads at `-O2` (outside per-landing CI) |
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
 | `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI) |
 
-The test command is `make -j3 lint elab test` followed by `make mutants`, which `.ci/run` calls. The
-first runs lint and elaboration beside the tests, because both are single-threaded. A top-level test named
+`.ci/run` starts `make elab` in the background, runs `make -j2 lint test` and then `make mutants`, and
+reads the result of `make elab` last. Every Verilator build in that run compiles through one ccache in the
+build folder, so a planted fault recompiles only the files that its change touches. A top-level test named
 in `dv/tests/known_failures.list` is reported as a known failure and does not fail the run.
 
 ## Measured results
@@ -80,7 +81,7 @@ tree, the line says so.
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times; run before the check for unchecked starts was added | as above | `make target-commit` |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
-| forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
+| forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
 | synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
@@ -92,13 +93,13 @@ finish (one ran out of memory, one was stopped), so no figure of the present tre
 
 Each line gives the issue and its reason.
 
-- Credit-based shapers are not built. There was no time to specify their units and rounding and to test them.
-- The per-class maximum SDU (DROP_OVERRUN) is not built, so a frame longer than every window of its class blocks its queue.
-- Per-port, per-class transmit counters are not built, because the transmit events carry no class.
+- The per-class maximum SDU is checked at admission only. A frame admitted before a commit that lowers the limit or shortens its class's windows is not checked again at the head of its queue, so it can still block that queue (the head check of DR-15 is not built).
+- A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
+- New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
+- The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
-- The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame chosen for a window in which it no longer fits waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
@@ -106,7 +107,7 @@ Each line gives the issue and its reason.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
 - The random commit tests of target 4 leave oversize blocking, splitting, the hold and release advances and the port speeds unchanged. The port lists they commit close at most one class for 1 to 3 us in one list of four, because longer closures would hold back more traffic than full load leaves room for.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
-- `ct_fdb.sv` (944 lines) and `ct_stream_gates.sv` (about 700 lines) are past the 600-line split guideline.
+- `ct_fdb_engine.sv` (about 750 lines) is past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
@@ -115,5 +116,8 @@ Each line gives the issue and its reason.
 - The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The Yosys elaboration of the whole design takes 15 to 20 minutes, most of it in the front end's process pruning of the flattened design, so CI runs it beside the tests and the 15-minute aim for `.ci/run` is likely missed.
-- The relocation of forwarding database entries changed the lookup stage after the plan's review, and no review of that change was held.
+- The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
+- A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
+- Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
+- The top-level shaper tests `cbs_burst`, `cbs_gate_frozen` and `cbs_idle_slope` fail: a shaped class is chosen with negative credit or starts outside the model's window, and the shaper and the model are not yet reconciled.
 - Coverage and formal targets are not set up.
