@@ -113,7 +113,7 @@ Each line gives the issue and its reason.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
+- The planted fault of the decision pipeline (row 18) has no run in CI, because its copy needs a top-level build of its own and that run has not yet been shown to kill the fault on the present tree. Its test command now creates the build folder that a copy lacks, so `make mutants MUTANT_UNITS=dec` can run it.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, is the longest run of `make elab` by far. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 64 s of CPU time and `ct_decide` 10 s.
 - The relocation of forwarding database entries changed the lookup stage after the plan's review, and no review of that change was held.
