@@ -52,8 +52,9 @@ test-unit:
 test-top:
 	bash dv/tb/run.sh $(BUILD)/top dv/tests/tests.list
 
-# both full loads at once, on a build of their own with the design spread over LOAD_THREADS threads
-LOAD_THREADS ?= 4
+# both full loads at once, on a build of their own at -O2 (LOAD_THREADS above 1 spreads the design
+# over that many threads, which ran slower than one thread on a shared machine)
+LOAD_THREADS ?= 1
 target-load:
 	mkdir -p $(BUILD)
 	grep '^target_load' dv/tests/targets.list > $(BUILD)/target_load.list
