@@ -80,6 +80,7 @@ tree, the line says so.
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
+| structural checks, 27 unit runs and the top | all pass; 406 s of CPU time in all, 346 s of it in `ct_decide`; 1,498 s of wall time with 4 runs at a time at a load average of 17 to 45 | at most 5 minutes | `make elab` |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
 | synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
@@ -115,6 +116,6 @@ Each line gives the issue and its reason.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of the decision pipeline (row 18) has no run in CI, because its copy needs a top-level build of its own and that run has not yet been shown to kill the fault on the present tree. Its test command now creates the build folder that a copy lacks, so `make mutants MUTANT_UNITS=dec` can run it.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
-- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, is the longest run of `make elab` by far. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 64 s of CPU time and `ct_decide` 10 s.
+- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 346 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
 - The relocation of forwarding database entries changed the lookup stage after the plan's review, and no review of that change was held.
 - Coverage and formal targets are not set up.
