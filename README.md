@@ -76,7 +76,7 @@ tree, the line says so.
 |---|---|---|---|
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
 | full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, no drop counted); 4.48 million cycles in 567 s of wall time, 7,900 cycles per second (423 s of CPU time), beside the 1,518-byte run on a shared machine | no loss at 20,000 frames per port | `make target-load` |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the present tree ran at 7,590 cycles per second and was stopped unfinished (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
@@ -96,7 +96,7 @@ Each line gives the issue and its reason.
 - Credit-based shapers are not built. There was no time to specify their units and rounding and to test them.
 - The per-class maximum SDU (DROP_OVERRUN) is not built, so a frame longer than every window of its class blocks its queue.
 - Per-port, per-class transmit counters are not built, because the transmit events carry no class.
-- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
+- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 7,590 cycles per second (single-threaded `-O2` build, shared machine), which is close to three hours and misses the one-hour target for `make target-load`. The profile of a 64-byte load puts over 90% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
 - In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The cause is not yet traced to the design's version binding or to the testbench's time reference, and the 200-commit run was not repeated after a testbench fix. The CI version of that test runs 4 commits and passes.
 - The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
