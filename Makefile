@@ -13,7 +13,7 @@ ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.
 
 MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
-MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer
+MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer dec
 
 .PHONY: mutants model all lint lint-verilator lint-slang lint-format lint-tb elab test test-unit test-top target-load target-gate target-commit clean
 

@@ -55,7 +55,7 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
 | `make elab` | slang unassigned-variable check over the whole design, then Yosys `check -assert` (loops, multiple drivers) and a latch search on every unit of `ct_switch` as its own top and on the top with the units as blackboxes, side by side (`lint/elab.ys` says what is checked where) |
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
-| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests; the decision pipeline fault (row 18) builds the top-level testbench in its copy and starts first |
 | `make target-load` | the full-load target at 20,000 frames per port, on a build of its own at `-O2` (outside per-landing CI) |
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
@@ -82,6 +82,7 @@ tree, the line says so.
 | forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
 | structural checks, 27 unit runs and the top | all pass; 406 s of CPU time in all, 346 s of it in `ct_decide`; 1,498 s of wall time with 4 runs at a time at a load average of 17 to 45 | at most 5 minutes | `make elab` |
 | simulation speed, 64-byte load at 500 frames per port (134,080 cycles), two builds run side by side | 12,650 cycles per CPU second for the `-O2` build of `make target-load` with the trailer read at tlast, against 12,010 for an `-O1` build of the earlier testbench; a four-thread build of the design ran at 340 to 1,600 cycles per second of wall time on the shared machine | both full loads in under an hour | `make target-load` |
+| planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree; build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
 | synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
@@ -114,7 +115,6 @@ Each line gives the issue and its reason.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The planted fault of the decision pipeline (row 18) has no run in CI, because its copy needs a top-level build of its own and that run has not yet been shown to kill the fault on the present tree. Its test command now creates the build folder that a copy lacks, so `make mutants MUTANT_UNITS=dec` can run it.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed, and `make elab` cannot finish in less than the six minutes of `ct_decide` until the recovery unit's write is changed.
 - `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 346 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
