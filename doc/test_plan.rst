@@ -111,8 +111,9 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        extension and cut on the others in one commit, then cut everywhere when the
        effective time is known too late for the stretch decision (DR-8)
    * - gcl_hold_express_open
-     - ``hold_o`` rises ahead of a set-and-hold entry while a preemptable frame is in
-       flight, the frame is held and express frames start at the opening (DR-3)
+     - ``hold_o`` rises ahead of a set-and-hold entry while the one preemptable frame of a
+       window sized for it is in flight, the frame is held and express frames start at the
+       opening (DR-3)
    * - gcl_guard_band_exact
      - a window sized so that one frame fits exactly by the start rule sends it at the
        opening, and one byte more waits for the next window, on every port
@@ -121,7 +122,8 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        twenty 5 us entries (DR-1)
    * - gcl_commit_guard_band
      - long class 0 frames stop before an effective time at which the new list opens only
-       class 7, which starts there, from no list and from an open list (DR-2)
+       class 7. From no list the class 7 frame leaves at once, from a list that keeps
+       class 7 closed it starts at the effective time (DR-2)
    * - gcl_commit_hold_release
      - a commit inside a set-and-hold window, with new first entries that keep, release
        or set the hold, against ``hold_o`` in every cycle (DR-9)
@@ -137,14 +139,33 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - frames held by a closed gate across a commit keep the tagging of their first-byte
        version, and a class that turns express does not overtake its stalled preemptable
        frame (DR-7)
+   * - cbs_idle_slope
+     - two shaped classes with different idle slopes on a 10G and a 1G port: every frame is
+       chosen with credit, every start on an idle stream falls where the replayed credit
+       reaches zero, and each class sends at its idle slope
+   * - cbs_gate_frozen
+     - a shaped class whose gate closes with its credit negative starts after the opening
+       only once the rest of its credit is regained, because the credit is frozen while
+       the gate is closed
+   * - cbs_burst
+     - a shaped class gains credit behind long unshaped frames and sends a burst after
+       each, never without credit, and no lower class is chosen after it had credit
+   * - cbs_max_sdu
+     - copies of exactly the per-class maximum SDU pass, one byte more is counted as
+       DROP_OVERRUN, and copies queued before a commit that lowers the limit are still sent
+   * - cbs_class_counters
+     - random classes to every port with random maximum SDUs: TX_CLASS and DROP_CLASS
+       against the model and the test's count, and their sums against the port counters
 
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
-       neighbours and rogue copies; every number leaves once and the recovery counters
-       match
+       neighbours and rogue copies, lost slots filled with frames dropped as no destination
+       so the paths stay within the history; every number leaves once and the recovery
+       counters match
    * - rcvy_history_once
-     - random loss, repeats and late copies on two member streams, vector and match
-       algorithms, against the at-most-once rule (two seeds)
+     - random loss, repeats and late copies on two member streams sent in time slots,
+       vector and match algorithms, against the at-most-once rule of each algorithm (two
+       seeds)
    * - rcvy_seq_rollover_timeout
      - numbers wrap from 65,535 to 0 while the reset timer runs, and across a reset
        timeout, with a late copy from before the wrap
@@ -170,7 +191,7 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - gate states and internal priority values at first-byte times a few cycles around
        every transition, and a gate without a list
    * - stream_gate_short_intervals
-     - 1,514-byte frames on a 1G port against 10 us gate intervals (DR-13)
+     - 1,514-byte frames on a 1G port against 12 us gate intervals (DR-13)
    * - stream_gate_move_commit
      - a stream moved to another gate in the same commit as that gate's new schedule, with
        first bytes on both sides of the flip
@@ -178,6 +199,10 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - every drop reason in one run, with the per-port and per-stream counter balances
    * - commit_random_load
      - random commits under full load on all eight ports (target 4, four commits here)
+   * - commit_random_all
+     - random commits under full load that also write the port gate control lists, with
+       every frame start and ``hold_o`` around each effective time checked on every port
+       (target 4, four commits here)
 
 The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
 egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat
@@ -225,9 +250,12 @@ seeds.
        results changed in place in a full bucket, 1,024 random keys, filling to the first
        TST_FULL against a reference hash, relocation under saturated lookups, learning,
        moves, flush, learn queue overflow, aging, 12,000 random classifications against a
-       model, random learning to the first refusal (at least 6,963 entries) with lookups of
-       learned addresses while they move, and relocations during an aging sweep and a
-       FLUSH with every entry visited once
+       model, random learning to the first refusal (at least 6,964 entries) with lookups of
+       learned addresses while they move, relocations during an aging sweep and a FLUSH
+       with every entry visited once (also on a table filled to its first refusal, checked
+       by a read of every slot), an aging sweep, the sync and a FLUSH within the sweep
+       bound and LOOKUPs within their wait bound under a learning flood on a full table, and INSERT then DELETE before a
+       commit
    * - buf
      - ``ct_buf_tb``
      - buffer and queue manager together against a model: cell data and read latency,
@@ -241,7 +269,14 @@ seeds.
    * - tx
      - ``tb_scheduler``
      - strict priority per stream, the wait of a class that changes stream, the
-       guard-band compare at the close time
+       guard-band compare at the close time, a shaped class skipped for a lower one until
+       its credit is back at zero, against the credit rules
+   * - tx
+     - ``tb_cbs``
+     - the credit of both shapers of a port compared every cycle with a reference of the
+       credit rules over random gates, queues, selections, lengths, speeds and time steps,
+       the rate of a backlogged class at four speeds against ``W * P / I``, and the burst
+       after the credit reaches the high limit
    * - tx
      - ``tb_gcl_engine``
      - the list engine against an independent timeline model: gate states and segments,
@@ -279,8 +314,8 @@ seeds.
        arm error, cancel, locking, time steps
    * - cfg
      - ``tb_ct_stats``
-     - simultaneous events on every counter source against an exact model, wrap, read
-       latency
+     - simultaneous events on every counter source against an exact model, the
+       per-class counters, wrap, read latency
    * - cfg
      - ``tb_ct_regs_h``
      - ``sw/ct_regs.h`` against the RTL and ``ct_pkg``: addresses, resets, masks, access
@@ -334,7 +369,7 @@ Targets
      - gcl_gate_open_start, 60 list cycles (``dv/tests/targets.list``)
      - ``make target-gate`` (outside per-landing CI)
    * - 4, 200 random commits under full load
-     - commit_random_load (``dv/tests/targets.list``)
+     - commit_random_load, commit_random_all (``dv/tests/targets.list``)
      - ``make target-commit`` (outside per-landing CI)
 
 Planned tests
@@ -355,10 +390,7 @@ specification already gives for them.
    * - gcl_commit_long_head
      - a long frame queued before a commit is discarded and counted as DROP_OVERRUN
        instead of blocking its class under the new, shorter window (DR-15), once the
-       per-class maximum SDU has registers
-   * - cbs_bandwidth, cbs_burst
-     - a backlogged shaped class sends at its idle slope, and its burst after a blocked
-       interval matches the credit model, once the shapers have registers
+       maximum SDU is checked at the queue head as well as at admission
    * - rcvy_commit_in_flight
      - a frame of a changed stream in flight across the commit uses the old recovery
        state, and new-version frames start from reset (DR-16)

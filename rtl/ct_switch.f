@@ -10,8 +10,10 @@ rtl/ct_rx_port.sv
 rtl/ct_lkp_hash.sv
 rtl/ct_lkp_bank_table.sv
 rtl/ct_sid_table.sv
+rtl/ct_fdb_engine.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv
+rtl/ct_stream_gate_engine.sv
 rtl/ct_stream_gates.sv
 rtl/ct_meter.sv
 rtl/ct_psfp.sv
@@ -28,6 +30,7 @@ rtl/ct_queue_mgr.sv
 rtl/ct_gcl_phase.sv
 rtl/ct_gcl_engine.sv
 rtl/ct_gcl_tables.sv
+rtl/ct_cbs.sv
 rtl/ct_scheduler.sv
 rtl/ct_tx_edit.sv
 rtl/ct_tx_ctx.sv
