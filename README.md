@@ -55,8 +55,8 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
 | `make elab` | slang unassigned-variable check over the whole design, then Yosys `check -assert` (loops, multiple drivers) and a latch search on every unit of `ct_switch` as its own top and on the top with the units as blackboxes, side by side (`lint/elab.ys` says what is checked where) |
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
-| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests |
-| `make target-load` | the full-load target at 20,000 frames per port, on a build of its own with the design on four threads at `-O2` (outside per-landing CI) |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests; the decision pipeline fault (row 18) builds the top-level testbench in its copy and starts first |
+| `make target-load` | the full-load target at 20,000 frames per port, on a build of its own at `-O2` (outside per-landing CI) |
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
@@ -75,13 +75,16 @@ tree, the line says so.
 | figure | result | requirement | make target |
 |---|---|---|---|
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
-| full load on all eight ports, 64-byte unicast | no loss at 20,000 frames per port (160,056 frames), on the tree before the gate control list, meter and recovery merge | no loss at 20,000 frames per port | `make target-load` |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, no drop counted); 4.48 million cycles in 567 s of wall time, 7,900 cycles per second (423 s of CPU time), beside the 1,518-byte run on a shared machine, on the tree before the shaper merge | no loss at 20,000 frames per port | `make target-load` |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,590 cycles per second and was stopped unfinished (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete; run before the model read COMMIT_TIME as unsigned | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times; run before the check for unchecked starts was added | as above | `make target-commit` |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
+| structural checks, 27 unit runs and the top | all pass on the tree before the shaper merge; 406 s of CPU time in all, 346 s of it in `ct_decide`; 1,498 s of wall time with 4 runs at a time at a load average of 17 to 45 | at most 5 minutes | `make elab` |
+| simulation speed, 64-byte load at 500 frames per port (134,080 cycles), two builds run side by side | 12,650 cycles per CPU second for the `-O2` build of `make target-load` with the trailer read at tlast, against 12,010 for an `-O1` build of the earlier testbench; a four-thread build of the design ran at 340 to 1,600 cycles per second of wall time on the shared machine | both full loads in under an hour | `make target-load` |
+| planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
 | synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
 
@@ -98,8 +101,7 @@ Each line gives the issue and its reason.
 - New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
 - The top-level shaper tests `cbs_idle_slope` and `cbs_burst` fail. Their shaper model still sets the send window of a frame chosen back to back to its own wire time (rule 1 now adds it to what is left), and they count a frame as queued 64 cycles after its last beat, later than the design admits it. The shaper unit testbench, `cbs_gate_frozen` and the rate checks of both tests pass.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
-- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
-- The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
+- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 7,590 cycles per second (single-threaded `-O2` build, shared machine), which is close to three hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
 - No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
 - The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
@@ -115,8 +117,7 @@ Each line gives the issue and its reason.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The planted fault of the decision pipeline (row 18) has no run in CI, because its top-level build would need a second full testbench compile in the CI time budget.
-- The Yosys elaboration of the whole design takes 15 to 20 minutes, most of it in the front end's process pruning of the flattened design, so CI runs it beside the tests and the 15-minute aim for `.ci/run` is likely missed.
+- The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed, and `make elab` cannot finish in less than the six minutes of `ct_decide` until the recovery unit's write is changed.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
