@@ -60,7 +60,7 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
-| `make synth` | synthesis and pre-placement timing on ASAP7 through the OpenROAD flow (outside CI) |
+| `make synth` | synthesis of the large units in their own OpenROAD flow runs and of the top level with them as black boxes, then pre-placement timing of the linked netlists on ASAP7 (outside CI, use `make -j2 synth`) |
 
 The test command is `make -j3 lint elab test` followed by `make mutants`, which `.ci/run` calls. The
 first runs lint and elaboration beside the tests, because both are single-threaded. A top-level test named
@@ -80,11 +80,50 @@ tree, the line says so.
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,264 and 7,388 entries (88.6% to 90.1%, three seeds, lookups at full rate) | at least 6,963 entries (85%) | `make test` (lookup unit testbench) |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
-| synthesis, whole design (tree before the gate control list, meter, recovery and RAM tiling changes) | 815,538 cells, 466,511 um2 (355,000 um2 in 144 RAM macros), +1,214 ps worst setup slack before placement with ideal clocks and no wires | 320 MHz on ASAP7 | `make synth` |
+| synthesis and pre-placement timing, whole design | 1,335,396 cells (180,071 flip-flops), 575,437 um2 (397,389 um2 in 161 RAM macros), +838 ps worst setup slack with ideal clocks and no wires, no failing endpoint | 320 MHz on ASAP7 | `make synth` |
 
-The synthesis figure is a pre-placement estimate of an earlier tree. Two runs on the present tree did not
-finish (one ran out of memory, one was stopped), so no figure of the present tree is claimed. Layout
-(`make pnr`) has not been run.
+Layout (`make pnr`) has not been run.
+
+### Synthesis and timing
+
+`make synth` runs Yosys with the slang front end and the flow's ABC speed script through the OpenROAD flow,
+once for each unit in the table below and once for the top level with those units as black boxes. OpenSTA
+then links all netlists into one design and times it at the slow corner (SS, RVT) against the 3.125 ns
+clock, inter-unit paths included. The figures have no wire load and no buffering of high-fanout nets, so
+they are an estimate ahead of layout. Recovery and removal checks are off, because the reset tree is not
+buffered before placement. The eight receive and eight transmit ports are timed from one netlist each, built
+with `PORT` = 0, because the port number only sets a constant. One flow run over the whole design was killed
+by the machine's out-of-memory handler at 5.2 GB, 17 minutes into synthesis, which is why the units are
+built apart.
+
+| unit | instance | cells | flip-flops | area (um2) | worst setup slack (ps) | worst path, start to end |
+|---|---|---|---|---|---|---|
+| receive ports (8) | `g_rx` | 385,816 | 75,128 | 54,857 | +1,087 | `u_queue_mgr/u_release/u_release_fifo.count_o` to `g_rx[5].u_rx_port/credit_q` |
+| transmit ports (8) | `g_tx` | 504,656 | 44,560 | 62,602 | +930 | `u_time.now_o` to `g_tx[0].u_tx_port/u_gcl/ttc_o` |
+| lookup | `u_classify` | 146,469 | 16,631 | 128,223 | +1,407 | `u_cfg/u_commit/ver_o` to `u_classify/hdr_q` |
+| filters, gates and meters | `u_psfp` | 83,639 | 10,932 | 46,796 | +838 | meter state RAM to `u_psfp/u_meter/c_refill_c_q` |
+| decision pipeline | `u_decide` | 64,743 | 10,888 | 52,207 | +901 | `u_queue_mgr/u_release/u_release_fifo.count_o` to `u_decide/u_rcvy/r2_reset_q` |
+| queue manager | `u_queue_mgr` | 49,334 | 7,188 | 93,764 | +1,178 | `u_cfg/u_commit/ver_o` to `u_queue_mgr/u_release/count_head_q` |
+| configuration | `u_cfg` | 36,339 | 3,979 | 4,626 | +1,516 | input `paddr_i` to `u_cfg/rd_data_q` |
+| counters | `u_stats` | 33,031 | 7,021 | 16,643 | +1,074 | input `paddr_i` to `u_stats/high_q` |
+| cell buffer | `u_buffer` | 10,132 | 1,509 | 102,053 | +1,423 | `g_rx[1].u_rx_port/in_keep_q` to `u_buffer/u_free_list/free_count_o` |
+| gate control list tables | `u_sched_tables` | 9,995 | 1,180 | 12,260 | +1,930 | `u_cfg/ready_o` to `u_sched_tables/rsp_o` |
+| table command routing | `u_tbl_route` | 7,208 | 543 | 852 | +2,248 | `u_cfg/ready_o` to `u_tbl_route/done_req_o` |
+| top level, block time and reset synchronizer | `u_time`, `u_rst_sync`, glue | 4,034 | 512 | 555 | +1,877 | `u_time.sec_q` to `u_time.prev_sec_next_q` |
+| output ports | | | | | +1,214 | |
+
+The worst path overall runs from a read of the meter state RAM through the refill arithmetic (2,253 ps of
+arrival against a 3,125 ps clock), and the next four endpoints are in the same stage. Paths into the
+transmit ports start at the block time, which the top level drives to 84 loads through one inverter (329 ps)
+because nothing is buffered before placement. Several worst paths cross units, for example from the queue
+manager's release FIFO through the decision pipeline into a receive port's credit counter (2,004 ps), so a
+unit shows less slack here than when it is timed alone.
+
+A run from a clean tree should take about 1 h 40 min with `make -j2 synth` on the shared machine, judged
+from the unit runs, which were made in several invocations. The decision pipeline sets that figure (17 minutes to read and 71 minutes to synthesize), followed by the lookup unit
+(32 minutes, most of it in ABC on the stream identification table). The largest memory use is 9.3 GB, in
+the decision pipeline's Yosys run, and the timing step needs 5.3 GB for 6 minutes. Any change to a source
+file reruns every unit, because the flow tracks the whole file list.
 
 ## Known issues
 
@@ -95,7 +134,8 @@ Each line gives the issue and its reason.
 - Per-port, per-class transmit counters are not built, because the transmit events carry no class.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
-- No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
+- Synthesis of the decision pipeline takes 88 minutes and up to 9.3 GB in Yosys, which made the single whole-design run exceed the machine's memory. The commit flip in `ct_rcvy.sv` sets the pending flags through a slot index inside a loop over the 1,024 streams, which elaborates to 8,456 cells before optimization, where a trial with a whole-vector update of the same flags gave 309.
+- The timing figures are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout, and layout has not been run.
 - In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The cause is not yet traced to the design's version binding or to the testbench's time reference, and the 200-commit run was not repeated after a testbench fix. The CI version of that test runs 4 commits and passes.
 - The top-level scheduled-traffic tests `gcl_gate_open_start`, `gcl_commit_all_ports`, `gcl_commit_guard_band`, `gcl_guard_band_exact`, `gcl_hold_express_open` and `gcl_time_step_forward` fail (frames start before their gate opens or up to 9 cycles after it). The design and the scheduling model disagree and the cause is not yet traced, so target 3 is not shown at the top level.
 - The top-level recovery tests `rcvy_history_once` and `rcvy_two_paths_line_rate` fail (a sequence number passes twice within the history on one port, and fewer distinct numbers leave than predicted). Not yet traced to the design or the model.
