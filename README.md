@@ -91,7 +91,7 @@ once for each unit in the table below and once for the top level with those unit
 then links all netlists into one design and times it at the slow corner (SS, RVT) against the 3.125 ns
 clock, inter-unit paths included. The figures have no wire load and no buffering of high-fanout nets, so
 they are an estimate ahead of layout. Recovery and removal checks are off, because the reset tree is not
-buffered before placement. The eight receive and eight transmit ports are timed from one netlist each, built
+buffered before placement, and the fast corner and hold were not examined. The eight receive and eight transmit ports are timed from one netlist each, built
 with `PORT` = 0, because the port number only sets a constant. One flow run over the whole design was killed
 by the machine's out-of-memory handler at 5.2 GB, 17 minutes into synthesis, which is why the units are
 built apart.
