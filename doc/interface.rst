@@ -800,36 +800,87 @@ Learning and aging
 A frame that passes the decision teaches the forwarding database when its ingress port has
 learning enabled (PORT_VLAN bit 17) and its source address is unicast. The entry key is
 the source address and classified VID, and its port is the ingress port. A learned entry
-is valid in both views. The learning engine reads the candidate slots again before it
-writes, so one (SA, VID) pair never has two entries. No learning takes place when the
-(SA, VID) key has a static entry in either view. An existing learned entry for another
-port is moved to the ingress port. If all four candidate slots hold other entries and
-relocation (see `Forwarding database`_) finds no room, the learn fails and LEARN_FAIL is
-counted on the ingress port. Learn requests wait in a queue
-of 8, and a request that finds the queue full fails in the same way. A frame whose source
-address is already learned on its ingress port only renews the entry's age. Such a
-refresh can be dropped under load and is never counted in LEARN_FAIL, which counts only
-new or moved addresses that could not be learned.
+is valid in both views. No learning takes place when the (SA, VID) key has a static entry
+in either view. An existing learned entry for another port is moved to the ingress port.
+If all four candidate slots hold other entries and relocation (see `Forwarding
+database`_) finds no room, the learn fails and LEARN_FAIL is counted on the ingress port.
+Learn requests wait in a queue of 8, and a request that finds the queue full fails in the
+same way. A frame whose source address is already learned on its ingress port only renews
+the entry's age. Such a refresh is dropped when it finds the queue full and is never
+counted in LEARN_FAIL, which counts only new or moved addresses that could not be learned.
 
-Aging is enabled by AGE_CTRL bit 0. A learned entry gets age 3 when it is learned, and
-again whenever a passing frame from a port with learning enabled carries its source
-address. Every AGE_PERIOD microseconds of block time, counted from when aging is enabled,
-a sweep visits every entry. A learned entry with age 0 is removed, and any other learned
+Every learn and refresh is applied by key. The engine reads the key's four candidate slots
+when it takes the request from the queue and writes its result before it takes another
+request, so one (SA, VID) pair never has two entries and a refresh renews the key's own
+entry wherever relocation has moved it.
+
+Aging is enabled by AGE_CTRL bit 0. The age is a 2-bit field kept with the entry in its
+slot. A learned entry gets age 3 when it is learned, and again whenever a passing frame
+from a port with learning enabled carries its source address and its refresh is applied.
+Every AGE_PERIOD microseconds of block time, counted from when aging is enabled, an aging
+sweep visits every entry. A learned entry with age 0 is removed, and any other learned
 entry has its age decremented, so an entry that is not refreshed is removed at the fourth
-visit after its last refresh. Static entries do not age. A time step of more than 1 us
-in either direction restarts the current microsecond.
+visit after its last refresh. Static entries do not age. A time step of more than 1 us in
+either direction restarts the current microsecond. Periods that end while the sweep of an
+earlier period has not yet started are served by that one sweep.
 
-A sweep takes about 2,100 cycles (at most 2,500) on an idle lookup stage, and longer
-under lookup and learning load, which take priority. A sweep that falls due while one
-runs starts right after it. An entry that is not refreshed is removed no earlier than
-three periods after its last refresh, and no later than four periods plus one sweep plus
-the learn latency after it.
+The engine serves one request at a time: a learn or refresh with all of its relocation, a
+table command, or one row of a sweep (aging, FLUSH, or the sync after a commit). A sweep
+row reads the four slots of one row and writes them back if any changed. The engine uses
+the RAMs only in cycles without a frame lookup, and every RAM access is served within 10
+cycles. A table command starts after at most the request in progress and one more, ahead
+of the rest of the learn queue and of any sweep row, so it waits at most 2,156 cycles. One
+sweep runs at a time. A FLUSH that arrives while another sweep runs starts when it ends,
+ahead of a waiting sync, which starts ahead of a due aging sweep.
 
-The learn latency is at most 64 cycles while no request ahead in the queue relocates
-entries. A relocation that moves a chain of ``n`` entries takes ``3n + 2`` RAM accesses,
-each in a cycle without a lookup, and every access is served within 10 cycles.
-The longest learn measured in the unit testbench, with lookups at full rate up to the
-first failure, took 310 cycles.
+A sweep that runs or waits to start takes the engine as soon as the learns since its last
+row have used 9 cycles (three learns without relocation), or when the learn queue is
+empty. While a sweep runs or waits, the relocation chain of a learn stops growing at 8
+entries.
+
+.. list-table:: Engine times in cycles
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Request
+     - Idle lookup stage
+     - Bound
+   * - Learn or refresh without relocation
+     - 4
+     - 22
+   * - Learn relocating ``n`` entries
+     - ``4 + 6n``
+     - ``22 + 33n``
+   * - One sweep row
+     - 1 unchanged or 3 written while nothing else waits, 4 otherwise
+     - 22
+   * - Sweep, from falling due to its end
+     - 2,048 to 6,146 without learning
+     - 656,734
+
+The bound of a sweep is the learn in progress when it falls due, with a chain of 32 (1,078
+cycles), up to 296 cycles to start, and 320 cycles for each of its 2,048 rows: the row,
+9 cycles of learning, one learn relocating 8 entries, and 5 idle cycles. It is 2.05 ms
+at 320 MHz. Table commands that run meanwhile, and for a FLUSH or a sync another sweep
+that runs when it is requested, add their own time. An aging sweep writes every row that
+holds a learned entry, so in a full table it takes close to 6,146 cycles on an idle lookup
+stage. A FLUSH and a sync write only the rows they change.
+
+A learn request is applied within the time of the requests ahead of it in the queue and
+its own, plus one sweep row after each of them while a sweep waits, plus any table command
+that runs meanwhile. With seven requests ahead this is at most 8,800 cycles, the learn
+latency bound. With none ahead and no sweep waiting, a learn that relocates ``n`` entries
+is applied within ``22 + 33n`` cycles, which is 1,078 cycles at ``n = 32``. The longest
+learn measured by the lookup unit testbench (``tb_lkp``), with lookups at full rate and
+one learn at a time up to the first failure, took 297 to 382 cycles on its seeds 1 to 3.
+
+An entry that is not refreshed is removed no earlier than three periods less one sweep
+bound after its last applied refresh, because a sweep can reach the entry's row late in
+one period and early in a later one, or relocation can move the entry between the two. It
+is removed no later than four periods plus two sweep bounds plus the learn latency bound
+after it, provided that AGE_PERIOD is longer than two sweep bounds (4.1 ms). A refresh
+that was dropped does not count, so under a flood of new addresses that keeps the queue
+full an entry can age out although its station still sends.
 
 Class and strict priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -839,7 +890,10 @@ The class of a copy on egress port ``p`` is ``prio_map[pcp]`` of port ``p``
 per class. Classes with their bit set in PORT_PREEMPT are preemptable and are sent on
 ``tx_p``, the others on ``tx_e``. The stream of a copy is taken from the operational
 PORT_PREEMPT when the copy is dequeued. On each of the two streams the port sends the
-head frame of the highest non-empty class, class 7 first. When a class changes stream,
+head frame of the highest eligible class, class 7 first. A class is eligible when its
+queue is not empty, its gate and guard band allow the head frame (see `Scheduled
+traffic`_) and, for a class with a credit-based shaper, its credit is zero or more (see
+`Credit-based shapers`_). When a class changes stream,
 its next frame waits until its frame in progress on the old stream has ended, so a flow
 is never reordered.
 
@@ -847,7 +901,11 @@ Queuing and admission
 ~~~~~~~~~~~~~~~~~~~~~
 
 A passed frame is offered to each port of its destination set. The copy for port ``p``
-and class ``c`` is admitted if both hold:
+and class ``c`` is first checked against the class's maximum SDU, PORT_MAX_SDU\ *c* of
+port ``p`` (IEEE 802.1Q-2022, 8.6.8.4, queueMaxSDU). When that value is not zero and the
+copy's wire length ``copy_len`` (see `Egress editing`_) exceeds it, the copy is discarded
+and counted as DROP_OVERRUN on port ``p``. It is not queued and does not count against
+any limit. A copy that passes this check is admitted if both hold:
 
 * cells in queue (``p``, ``c``) plus the frame's cells is at most PORT_QUEUE_LIMIT of
   ``p``, which applies to each of the port's eight queues;
@@ -857,7 +915,10 @@ A frame occupies ``ceil(length / 64)`` cells of its received length. The cells o
 count against its queue and port from its admission until the scheduler dequeues it, not
 until it is sent. Frames are admitted one at a time in the order they leave the decision
 pipeline. A refused copy is counted as DROP_QUEUE_FULL on its egress port, and the other
-copies are not affected. A frame's cells return to the free list when its last admitted
+copies are not affected. Every copy has exactly one outcome: DROP_OVERRUN, DROP_QUEUE_FULL
+or TX_ENQUEUED. The maximum SDU and the limits are read from the operational bank in the
+cycle of the admission, so a copy queued before a commit that lowers PORT_MAX_SDU stays
+queued and is sent under the new schedule when a window allows it. A frame's cells return to the free list when its last admitted
 copy has been sent, or at once if no copy was admitted.
 
 The buffer is shared, so a frame that finds no free cell while it is received is dropped
@@ -1079,6 +1140,133 @@ effective time, or the effective time passes while the restart is computed (up t
 cycles after the step), the commit flips and each written list restarts as above with the
 new list, its cycle time and ``P`` equal to the effective time.
 
+Credit-based shapers
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has two credit-based shapers (IEEE 802.1Q-2022, 8.6.8.2 and Annex L). Shaper
+``s`` is enabled by PORT_CBS_CTRL and shapes one class of the port, its class ``c``. A
+shaped class is eligible for a choice only while its credit is zero or more, and strict
+priority then picks among the eligible classes of each stream as for unshaped classes.
+When both shapers are enabled for the same class, shaper 1 is ignored. A disabled shaper
+holds a credit of 0 and does not affect its class.
+
+The shaper works on the time the port needs for a frame, the wire time ``W`` of the
+frame's ``copy_len`` at the operational PORT_SPEED (see `Guard band`_), so a frame is
+charged for its preamble, delimiter, FCS, padding and inter-frame gap. The charge is made
+when the scheduler chooses the frame for an egress context (the selection), not when its
+first beat leaves, so that the next frame of the class is never chosen against credit
+that is already spent.
+
+Units and registers
+^^^^^^^^^^^^^^^^^^^
+
+The credit is a signed count in units of 2\ :sup:`-20` bit. Slopes are in units of
+2\ :sup:`-20` bit per nanosecond of block time (953.67 bit/s), and the credit limits in
+bits.
+
+.. list-table:: Shaper parameters of shaper ``s``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Register
+     - Symbol
+     - Meaning
+   * - PORT_CBS_IDLE\ *s*
+     - ``I``
+     - idle slope, the rate at which credit is gained
+   * - PORT_CBS_SEND\ *s*
+     - ``S``
+     - send slope as a magnitude, the rate at which credit is spent while the class sends
+   * - PORT_CBS_HI\ *s*
+     - ``H``
+     - high credit in bits, the credit never rises above ``H * 2^20``
+   * - PORT_CBS_LO\ *s*
+     - ``L``
+     - low credit as a magnitude in bits, the credit never falls below ``-L * 2^20``
+
+Software computes the values without a divide in the block. For an idle slope of ``r``
+bit/s on a port of ``R`` bit/s:
+
+* ``I = round(r * 2^20 / 10^9)``, for example 104,858 for 100 Mb/s;
+* ``S = P - I``, where ``P`` is the port rate in the same unit: 10,485,760 at 10G,
+  2,621,440 at 2.5G, 1,048,576 at 1G and 104,858 at 100M;
+* ``H = ceil(maxInterferenceSize * r / R)`` and ``L = ceil(maxFrameSize * (R - r) / R)``
+  (802.1Q-2022, Annex L), with the sizes in bits counted as ``8 * (max(B, 60) + 24)`` for a
+  frame of ``B`` bytes, as in ``W``.
+
+When the class's gate is not open all the time, 802.1Q-2022, 8.6.8.2 scales the idle
+slope by the ratio of the cycle time to the class's open time, and software writes ``I``
+and ``S`` already scaled.
+
+Credit rules
+^^^^^^^^^^^^
+
+Each enabled shaper holds a credit ``C`` and a send window ``Wr`` in nanoseconds. Both are
+0 after reset. In every cycle ``k`` the block time advances by ``d = now(k) - now(k - 1)``
+when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). The rules of
+cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
+
+1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W``. Nothing else changes in that cycle.
+2. Otherwise the advance is split between the send window and idle time:
+   ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds count as
+   idle.
+3. If the queue of class ``c`` holds a frame, ``C`` becomes ``min(C + I * a, Hc)`` while
+   gate ``c`` is open, and ``min(C, Hc)`` while it is closed.
+4. If the queue is empty and ``C`` is negative, ``C`` becomes ``min(C + I * a, 0)`` while
+   gate ``c`` is open and is unchanged while it is closed.
+5. If the queue is empty, ``C`` is positive and ``Wr`` is 0 (after step 2), ``C`` becomes 0.
+
+Every product and sum is exact, so no credit is lost to rounding, and the only rounding is
+the ceiling in ``W``. A queue holds a frame from the cycle after the frame's admission
+until the cycle after its selection. Gate ``c`` in cycle ``k`` is the state of the port's
+list at ``now(k - 1)``, as the start check sees it (see `Gates and hold at the port`_). A credit above ``Hc`` (after a commit that lowers ``H``) is held while the
+class's queue is empty and brought down to ``Hc`` in the first cycle of rule 3.
+
+The shaper runs the rules of cycle ``k`` in a pipeline and holds their result from cycle
+``k + 7`` on, and the choice sees that credit in the same cycle. So that a selection is
+never made against a credit that does not yet count it, a class whose frame was selected
+in cycle ``k`` is not chosen again in cycles ``k + 1`` to ``k + 6``.
+
+Rule 1 spends the credit of the whole frame at the selection and rule 2 holds the credit
+during the frame's wire time, so the credit after the window equals that of the continuous
+model of 8.6.8.2, in which credit falls at the send slope while the frame is sent. A class
+with enough credit for two frames can therefore have its second frame chosen right after
+the first and sent back to back. The window also stands for the time the frame waits
+behind another frame of its stream, so a frame chosen while its stream is busy starts
+accruing credit again before its own transmission has ended.
+
+Timing of the choice
+^^^^^^^^^^^^^^^^^^^^
+
+When the rules make the credit of a waiting class zero or more in cycle ``k``, and every
+other condition for its choice holds, the frame is selected in cycle ``k + 8``, or later
+while the queue manager serves other ports first. The credit it gains in those cycles
+carries over, so the delay does not lower the long-term rate: a backlogged class sends on
+average one frame every ``W * P / I`` ns when its frames all have wire time ``W``. On a
+stream that is idle at the selection, with its gate open, its MAC ready and no other
+context reading cells, the first beat of the frame becomes valid 9 to 16 cycles after
+the selection. A reference model that places each selection 12 cycles before the frame's
+first beat therefore places it within 4 cycles, and it predicts the start of each frame of
+a backlogged shaped class on an otherwise idle port to within 16 cycles.
+
+The choice is made ahead of the start, when the stream's egress context can take a frame
+(see `Gates and hold at the port`_). A shaped class whose credit turns positive after a
+lower class was chosen for the stream waits behind that frame.
+
+Commits and time steps
+^^^^^^^^^^^^^^^^^^^^^^
+
+The shaper registers are scheduling settings and act from the operational bank when they
+are used. A shaper whose enable bit or class in PORT_CBS_CTRL changes at a flip restarts.
+In the cycle of the restart ``C`` and ``Wr`` become 0 and no other rule runs, except that
+a frame of the new class selected in that cycle is charged by rule 1 from ``C = 0``. Every
+other shaper keeps its credit and window. Because the pipeline reads the parameters when
+each stage runs, new slopes and limits apply to the rules of cycles from 4 cycles before
+the flip on, rather than exactly from the flip. A time step does not change any credit. The cycle in which the block time jumps counts no time, and the gates
+closed by the restart of the port's list (see `Time steps`_) freeze the credit until the
+list runs again.
+
 Registers
 ---------
 
@@ -1088,8 +1276,9 @@ operational copy sits 0x80 above it in the same block. At a flip the admin bank 
 operational, and the sync after it copies the operational bank back into the admin bank.
 Per-frame settings (PVID, default PCP, VLAN filter enable, learning enable, priority map
 and MAX_FRAME_LEN) bind to the frame's version. Scheduling settings (PORT_SPEED,
-PORT_PREEMPT, PORT_QUEUE_LIMIT, PORT_LIMIT, PORT_HOLD_ADV and PORT_REL_ADV) act from the
-operational bank at the time they are used. PORT_GCL_LEN, PORT_CYCLE_TIME and
+PORT_PREEMPT, PORT_QUEUE_LIMIT, PORT_LIMIT, PORT_HOLD_ADV, PORT_REL_ADV, PORT_CBS_CTRL, the
+shaper parameters and PORT_MAX_SDU) act from the operational bank at the time they are
+used. PORT_GCL_LEN, PORT_CYCLE_TIME and
 PORT_CYCLE_EXT belong to the port's list and act when the list starts, see
 `Commit of a list`_. AGE_CTRL and AGE_PERIOD are not banked and act at once.
 
@@ -1288,9 +1477,42 @@ Each port ``p`` has an admin block at ``0x1000 + 0x100 p`` and its operational c
      - RW
      - 0
      - bits 11:0 release advance in ns
+   * - 0x2C
+     - PORT_CBS_CTRL
+     - RW
+     - 0
+     - bit 0 shaper 0 enable, bits 6:4 shaper 0 class, bit 8 shaper 1 enable, bits 14:12
+       shaper 1 class
+   * - 0x40 + 4c
+     - PORT_MAX_SDU\ *c*
+     - RW
+     - 0
+     - bits 11:0 maximum SDU of class ``c`` (0 to 7) in bytes of ``copy_len``, 0 for no
+       limit
+   * - 0x60 + 0x10s
+     - PORT_CBS_IDLE\ *s*
+     - RW
+     - 0
+     - bits 23:0 idle slope of shaper ``s`` (0 or 1) in 2\ :sup:`-20` bit/ns
+   * - 0x64 + 0x10s
+     - PORT_CBS_SEND\ *s*
+     - RW
+     - 0
+     - bits 23:0 send slope magnitude of shaper ``s`` in 2\ :sup:`-20` bit/ns
+   * - 0x68 + 0x10s
+     - PORT_CBS_HI\ *s*
+     - RW
+     - 0
+     - bits 19:0 high credit of shaper ``s`` in bits
+   * - 0x6C + 0x10s
+     - PORT_CBS_LO\ *s*
+     - RW
+     - 0
+     - bits 19:0 low credit magnitude of shaper ``s`` in bits
 
 The counters of port ``p`` are read-only words at ``0x2000 + 0x80 p + 4 i``, where ``i``
-is the counter index of `Counters`_.
+is the counter index of `Counters`_, and its per-class counters are at
+``0x2400 + 0x40 p + 4 j`` (see `Per-class counters`_).
 
 Tables
 ------
@@ -1550,31 +1772,54 @@ views and its port mask has one bit. A static entry has a port mask per view.
 A new key, learned or inserted, takes the lowest-numbered way whose candidate slot is
 free. When all four hold other keys, the engine makes room by relocation. It picks one
 learned entry among the candidates and looks for a free slot among that entry's other
-candidates. If there is none, it picks one of the learned entries there in turn, and so
-on along a chain of at most 32 entries. The choices among learned entries are
-pseudo-random, a slot is used at most once in a chain, and static entries never move.
-When the chain ends in a free slot, its entries are moved one at a time, the last one
-first, and the new key takes the first slot of the chain. The learn fails, or INSERT ends
-with TST_FULL, only if no such chain is found.
+candidates. If there is none, it picks one of the learned entries there in turn, and so on
+along a chain of at most 32 entries (8 for a learn while a sweep runs or waits, see
+`Learning and aging`_). The choices among learned entries are pseudo-random, a slot is
+used at most once in a chain, and static entries never move. When the chain ends in a free
+slot, its entries are moved one at a time, the last one first, and the new key takes the
+first slot of the chain. The learn fails, or INSERT ends with TST_FULL, only if no such
+chain is found.
 
-A moved entry keeps its port, age and validity. It is written into its new slot before
-its old slot is overwritten, so a key being moved is held for a few cycles in two slots
-with the same contents. A frame lookup in any cycle of a relocation therefore finds every
-resident key with its own result, and a frame to a moving address is never flooded.
-Other learns and table commands wait until the relocation ends, so LOOKUP and READ never
-see a key in two slots. A key's slot can change whenever another key is learned or
-inserted, so software finds a key by LOOKUP rather than by a slot it remembers.
+A moved entry keeps its port, age and validity. It is written into its new slot before its
+old slot is overwritten, so a key being moved is held for a few cycles in two slots with
+the same contents. A frame lookup in any cycle of a relocation therefore finds every
+resident key with its own result, and a frame to a moving address is never flooded. A
+relocation is part of the request that needs it. Other learns, table commands and sweep
+rows wait until it ends, so LOOKUP and READ never see a key in two slots, and a waiting
+table command runs before the rest of the learn queue. A key's slot can change whenever
+another key is learned or inserted, so software finds a key by LOOKUP rather than by a
+slot it remembers.
 
-While a sweep of the table runs (aging, FLUSH or the sync after a commit), an entry moves
-only between two rows that are both below the sweep's next row or both at or above it.
-The sweep therefore visits every entry exactly once, and relocation finds room less often
-while it runs.
+A sweep's next row changes only between requests. It stays fixed while a chain moves, and
+no sweep write falls between the read and the write of a chain. While an aging sweep runs,
+a learned entry moves only between two rows that are both below the sweep's next row or
+both at or above it. While a FLUSH runs, the same holds for a learned entry of a flushed
+port. The sweep therefore visits every entry it acts on exactly once. Other entries, and
+every entry during the sync, move freely, because those sweeps leave them unchanged.
+Relocation finds room less often while an aging sweep runs. In the lookup unit testbench,
+24% to 25% of the learns made during an aging sweep of a table filled to its first failure
+(about 90% of the slots) failed on seeds 1 to 3.
+
+A scan of the table by READ is not atomic. A learn between two READs can move a resident
+key from a slot not yet read to one already read, or the reverse, so the scan can miss a
+key or return it twice. A scan that must be exact is made with learning disabled on every
+port, after the learn queue has drained (8,800 cycles at most), or by LOOKUP of each key.
+
+When a key that had no entry is inserted and then deleted before the next commit, its slot
+is free at once. The slot can then be taken by learning and relocation, and a later learn
+of the key makes a learned entry in its first free candidate, which can be the same slot.
+A key that had a learned entry before the INSERT keeps a static entry that is valid in the
+operational view only, with the learned port as its mask. It is not learned while that
+entry exists, and the sync after the next commit frees the slot.
 
 Any four keys fit, because fewer than four other keys cannot take all four candidate slots
-of a key. Beyond that the capacity depends on the keys. With random addresses and no sweep
-running, learning must reach 6,963 entries (85% of the slots) before its first failure.
-On three seeds of the unit testbench, with lookups at full rate, the first failure came
-at 7,264 to 7,388 entries (88.6% to 90.1%).
+of a key. Beyond that the capacity depends on the keys and is not guaranteed. The lookup
+unit testbench learns random addresses one at a time, each after the previous one has
+ended, with lookups at full rate and no sweep running, and requires the first failure at
+no fewer than 6,964 entries (85% of the slots, rounded up). On its seeds 1 to 3 the first
+failure came at 7,380 to 7,426 entries (90.0% to 90.6%). A request that finds the learn
+queue full also fails and is counted in LEARN_FAIL, so with one new address in every frame
+at the full frame rate, failures can start below 85%.
 
 READ and LOOKUP return a learned entry with a one-bit port mask, and the entry's age in
 data bits 70:69 (TBL_DATA2 bits 6:5), just above ``fdb_entry_t``. LOOKUP returns
@@ -2141,7 +2386,7 @@ words of the byte counters.
      - copies refused at this egress port
    * - 15
      - DROP_OVERRUN
-     - copies discarded for the per-class maximum SDU (not built, stays 0)
+     - copies discarded for the per-class maximum SDU
    * - 16
      - TX_EXPRESS
      - copies completed on ``tx_e``
@@ -2178,6 +2423,34 @@ counter wraps:
 * every cell is freed once, so FREE_CELLS returns to 4,088 at idle (each port front end
   always holds the first cell of its next frame).
 
+Per-class counters
+~~~~~~~~~~~~~~~~~~
+
+Each port has 16 per-class counters of 32 bits that wrap. Word ``j`` of port ``p`` is read
+at ``0x2400 + 0x40 p + 4 j``. They count on the egress port, by the class of the queue the
+copy was offered to.
+
+.. list-table:: Per-class counters
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Word
+     - Name
+     - Counts on this port
+   * - ``c`` (0 to 7)
+     - TX_CLASS\ *c*
+     - copies of class ``c`` completed on ``tx_e`` or ``tx_p``
+   * - ``8 + c``
+     - DROP_CLASS\ *c*
+     - copies of class ``c`` refused at this port, as DROP_QUEUE_FULL or DROP_OVERRUN
+
+A copy is counted in TX_CLASS\ *c* in the same cycle as in TX_EXPRESS or TX_PREEMPT, and in
+DROP_CLASS\ *c* in the same cycle as in its drop counter. A reset clears them. Once the
+block is idle, and before any counter wraps, the sum of TX_CLASS0 to TX_CLASS7 equals
+TX_EXPRESS plus TX_PREEMPT, and the sum of DROP_CLASS0 to DROP_CLASS7 equals
+DROP_QUEUE_FULL plus DROP_OVERRUN, on every port. Per-class byte counters are not
+provided.
+
 Concurrent requests
 -------------------
 
@@ -2199,6 +2472,20 @@ Concurrent requests
    * - Relocation against lookup
      - A lookup finds every resident key with its own port set in every cycle of a
        relocation, whichever of its two slots it meets.
+   * - Relocation against a sweep
+     - The sweep's next row stays fixed while a chain moves, and an entry the sweep acts
+       on never crosses it, so the sweep visits that entry exactly once.
+   * - Relocation against a table command
+     - The command waits until the relocation ends and runs before the rest of the learn
+       queue.
+   * - Relocation against a refresh
+     - The refresh renews the key's entry in the slot where it is when the refresh is
+       taken from the queue.
+   * - Relocation against a scan by READ
+     - A key moved between two READs can be missed or returned twice.
+   * - Two sweeps of the forwarding database
+     - One runs at a time. A FLUSH starts first when the running one ends, then the sync,
+       then a due aging sweep.
    * - Two ingress ports on one queue
      - The order between ports is free, and each ingress port's order is kept.
    * - Table command against a commit
@@ -2254,17 +2541,3 @@ Concurrent requests
    * - Commit flip against a frame held for its gate
      - A frame already chosen keeps its egress context, and its start is checked against
        the joined timeline, so it starts only in a window of the new list in which it fits.
-
-Features not built yet
-----------------------
-
-Credit-based shapers and the per-class maximum SDU are not built in this release. They have
-no registers, DROP_OVERRUN stays at zero, and strict priority alone selects among the
-eligible classes of a stream. A frame longer than every window of its class therefore
-stays at the head of its queue and blocks that queue.
-
-When the per-class maximum SDU is built, each queue head is checked against the limit in
-force when the frame becomes head and again after every flip. A frame that is too long is
-discarded at the head, its cells are freed through the normal completion path, and it is
-counted as DROP_OVERRUN, so a long frame queued before a commit never blocks its class
-behind a short new window.

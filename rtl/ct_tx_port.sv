@@ -28,6 +28,9 @@ module ct_tx_port
     output logic       [GCL_AW-1:0] gcl_rd_addr_o,
     input  gcl_entry_t              gcl_rd_data_i,
 
+    input cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg_i,
+    input logic     [     NUM_TC-1:0] backlog_i,
+
     input  qhead_t   [NUM_TC-1:0] qhead_i,
     output logic                  deq_valid_o,
     output deq_req_t              deq_o,
@@ -63,7 +66,8 @@ module ct_tx_port
 
     output logic       tx_express_o,
     output logic       tx_preempt_o,
-    output len_t [1:0] tx_bytes_o
+    output len_t [1:0] tx_bytes_o,
+    output tc_t  [1:0] tx_class_o
 );
 
   localparam int unsigned CTX_EXPRESS = 0;
@@ -79,6 +83,7 @@ module ct_tx_port
   logic [1:0][TTC_W-1:0] need_q;
   logic [1:0] first_ok;
   logic [1:0] ctx_free;
+  logic [1:0][WIRE_NS_W:0] busy;
   logic [1:0] frame_end;
   logic [1:0][BEAT_W-1:0] tdata;
   logic [1:0][KEEP_W-1:0] tkeep;
@@ -98,6 +103,8 @@ module ct_tx_port
       .commit_eff_i    (commit_eff_i),
       .commit_cancel_i (commit_cancel_i),
       .written_i       (gcl_written_i),
+      .tc_preempt_i    (port_cfg_i.tc_preempt),
+      .busy_ns_i       (busy),
       .rd_en_o         (gcl_rd_en_o),
       .rd_bank_o       (gcl_rd_bank_o),
       .rd_addr_o       (gcl_rd_addr_o),
@@ -133,6 +140,10 @@ module ct_tx_port
       .qhead_i        (qhead_i),
       .gate_open_i    (gate_ahead),
       .gate_close_ns_i(close_ahead),
+      .now_i          (now_i),
+      .cbs_cfg_i      (cbs_cfg_i),
+      .gate_now_i     (gate_now),
+      .backlog_i      (backlog_i),
       .ctx_free_i     (ctx_free),
       .frame_end_i    (frame_end),
       .deq_valid_o    (deq_valid_o),
@@ -152,6 +163,7 @@ module ct_tx_port
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .ready_i        (ready_i),
+        .speed_i        (port_cfg_i.speed),
         .rsp_valid_i    (rsp_valid_i && rsp_i.stream == 1'(ctx)),
         .rsp_i          (rsp_i),
         .free_o         (ctx_free[ctx]),
@@ -173,7 +185,8 @@ module ct_tx_port
         .first_ok_i     (first_ok[ctx]),
         .head_len_o     (head_len[ctx]),
         .frame_end_o    (frame_end[ctx]),
-        .bytes_o        (tx_bytes_o[ctx])
+        .bytes_o        (tx_bytes_o[ctx]),
+        .busy_ns_o      (busy[ctx])
     );
   end
 
@@ -187,6 +200,7 @@ module ct_tx_port
   assign tx_p_tvalid_o = tvalid[CTX_PREEMPT];
   assign tx_express_o  = frame_end[CTX_EXPRESS];
   assign tx_preempt_o  = frame_end[CTX_PREEMPT];
+  assign tx_class_o    = head_tc;
 
   `CT_ASSERT(a_no_tx_before_ready, !ready_i |-> (tx_e_tvalid_o == 1'b0 && tx_p_tvalid_o == 1'b0))
   `CT_ASSERT(a_one_read_data, (rd_data_valid_i != 2'b11))
