@@ -39,6 +39,7 @@ module ct_rcvy
 
   // per-stream flags, with a pending reset for each slot
   logic [1:0][NUM_STREAMS-1:0] pending_q;
+  logic [1:0][NUM_STREAMS-1:0] pending_d;
   logic [NUM_STREAMS-1:0] cur_slot_q;
   logic [NUM_STREAMS-1:0] split_q;
   logic [NUM_STREAMS-1:0] fresh_q;
@@ -137,6 +138,17 @@ module ct_rcvy
   end
 
   // a flip orders after the read of its own cycle, so its set wins over the clear
+  always_comb begin
+    pending_d = pending_q;
+    if (issue) begin
+      pending_d[r1_op.slot][r1_op.stream] = 1'b0;
+    end
+    if (flip_i) begin
+      pending_d[0] = pending_d[0] | (changed_i & cur_slot_q);
+      pending_d[1] = pending_d[1] | (changed_i & ~cur_slot_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q  <= '1;
@@ -144,18 +156,13 @@ module ct_rcvy
       split_q    <= '0;
       fresh_q    <= '1;
     end else begin
+      pending_q <= pending_d;
       if (issue) begin
-        pending_q[r1_op.slot][r1_op.stream] <= 1'b0;
         fresh_q[r1_op.stream] <= 1'b0;
       end
       if (flip_i) begin
-        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-          split_q[stream] <= changed_i[stream];
-          if (changed_i[stream]) begin
-            cur_slot_q[stream] <= !cur_slot_q[stream];
-            pending_q[!cur_slot_q[stream]][stream] <= 1'b1;
-          end
-        end
+        split_q    <= changed_i;
+        cur_slot_q <= cur_slot_q ^ changed_i;
       end
     end
   end
