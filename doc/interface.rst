@@ -2543,7 +2543,9 @@ Concurrent requests
        frame metered in the flip cycle or earlier still updates the old buckets.
    * - Two frames of one stream from two ports
      - They are recovered in the order the decision pipeline takes them, which is free
-       between ports. Two copies of one sequence number never both pass under one state.
+       between ports. Under the vector algorithm two copies of one sequence number never
+       both pass under one state. Under the match algorithm a number never passes twice in
+       a row.
    * - Recovery timer visit against a frame of the same stream
      - Applied in pipeline order, either first. The reset timeout bounds in
        `Recovery timers`_ include this.
