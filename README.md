@@ -77,8 +77,8 @@ tree, the line says so.
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
 | full load on all eight ports, 64-byte unicast | no loss at 20,000 frames per port (160,056 frames), on the tree before the gate control list, meter and recovery merge | no loss at 20,000 frames per port | `make target-load` |
 | full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run did not complete | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
-| 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete; run before the model read COMMIT_TIME as unsigned | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
-| the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times; run before the check for unchecked starts was added | as above | `make target-commit` |
+| 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
+| the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
