@@ -80,7 +80,7 @@ tree, the line says so.
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
-| structural checks, 27 unit runs and the top | all pass on the tree before the shaper merge; 406 s of CPU time in all, 346 s of it in `ct_decide`; 1,498 s of wall time with 4 runs at a time at a load average of 17 to 45 | at most 5 minutes | `make elab` |
+| structural checks, 27 unit runs and the top | all pass; 429 s of CPU time in all, 360 s of it in `ct_decide`; 585 s of wall time with 4 runs at a time at a load average of 15 to 18 on a shared machine | at most 5 minutes | `make elab` |
 | simulation speed, 64-byte load at 500 frames per port (134,080 cycles), two builds run side by side | 12,650 cycles per CPU second for the `-O2` build of `make target-load` with the trailer read at tlast, against 12,010 for an `-O1` build of the earlier testbench; a four-thread build of the design ran at 340 to 1,600 cycles per second of wall time on the shared machine | both full loads in under an hour | `make target-load` |
 | planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
 | top-level testbench build | about 12 minutes of wall time with 6 jobs on a shared machine at a load average above 20; 465 s of CPU time | at most 5 minutes | `make test` |
@@ -115,7 +115,7 @@ Each line gives the issue and its reason.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed, and `make elab` cannot finish in less than the six minutes of `ct_decide` until the recovery unit's write is changed.
-- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 346 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
+- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 360 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
