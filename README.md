@@ -115,7 +115,7 @@ Each line gives the issue and its reason.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
 - The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed, and `make elab` cannot finish in less than the six minutes of `ct_decide` until the recovery unit's write is changed.
-- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 360 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
+- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 360 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy of the tree before the shaper merge with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
