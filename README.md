@@ -76,7 +76,7 @@ tree, the line says so.
 |---|---|---|---|
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
 | full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, no drop counted); 4.48 million cycles in 567 s of wall time, 7,900 cycles per second (423 s of CPU time), beside the 1,518-byte run on a shared machine, on the tree before the shaper merge | no loss at 20,000 frames per port | `make target-load` |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,590 to 8,900 cycles per second and was stopped unfinished (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,015 to 8,900 cycles per second and was stopped unfinished after 2,288 s, past cycle 15 million with 62,868 of 160,000 frames out (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); the top-level test fails, see known issues | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`) |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
