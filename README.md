@@ -76,7 +76,7 @@ tree, the line says so.
 |---|---|---|---|
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
 | full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, no drop counted); 4.48 million cycles in 567 s of wall time, 7,900 cycles per second (423 s of CPU time), beside the 1,518-byte run on a shared machine, on the tree before the shaper merge | no loss at 20,000 frames per port | `make target-load` |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,590 cycles per second and was stopped unfinished (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,015 to 8,900 cycles per second and was stopped unfinished after 2,288 s, past cycle 15 million with 62,868 of 160,000 frames out (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
@@ -141,10 +141,16 @@ Each line gives the issue and its reason.
 - New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
 - The top-level shaper tests `cbs_idle_slope` and `cbs_burst` fail. Their shaper model still sets the send window of a frame chosen back to back to its own wire time (rule 1 now adds it to what is left), and they count a frame as queued 64 cycles after its last beat, later than the design admits it. The shaper unit testbench, `cbs_gate_frozen` and the rate checks of both tests pass.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
+<<<<<<< HEAD
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 7,590 cycles per second (single-threaded `-O2` build, shared machine), which is close to three hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
 - The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
 - The timing figures are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout, and layout has not been run.
 - The synthesis and timing figures come from the tree before the credit-based shapers, the per-class maximum SDU and counters, and the split FDB and stream gate engines, so those changes are not yet timed.
+=======
+- The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 8,900 cycles per second (single-threaded `-O2` build, shared machine), which is about two and a half hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
+- No synthesis or timing figure exists for the present tree. The new units (list engine, meters, recovery, stream gates) have not been timed at 320 MHz, and the meter's multiply stage and the list engine's per-cycle search are likely long paths.
+- In runs of 40 and 200 random commits under full load (`make target-commit`), a few frames whose first beat lands next to a commit flip left with the VLAN tagging of the other version. The testbench takes a frame's first-byte time two cycles after the cycle its first beat is accepted, so the model binds such a frame to the new version where the design, as specified, binds it to the old one. With that time corrected, the 40-commit run still shows three extra DROP_GATE_CLOSED frames, from random gate lists whose intervals can be shorter than the 12 us of exact evaluation. The 200-commit run was not repeated. The CI version of that test runs 4 commits and passes.
+>>>>>>> infra
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame that no longer fits when its stream becomes free, because the MAC took the previous frame slower than the line rate, waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
@@ -158,7 +164,13 @@ Each line gives the issue and its reason.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
+<<<<<<< HEAD
 - The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed on that tree.
+=======
+- The two waived planted faults (rows 9 and 10, reset values in the scheduler) were argued equivalent for the earlier scheduler and were not re-checked after its rewrite.
+- The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed, and `make elab` cannot finish in less than the six minutes of `ct_decide` until the recovery unit's write is changed.
+- `make elab` is held up by the recovery unit. The flag process of `rtl/ct_rcvy.sv` (lines 140 to 162) loops over the 1,024 streams and writes `pending_q[!cur_slot_q[stream]][stream]` (line 156) with a slot index that is a signal, so the Yosys front end builds a 2,048-bit demultiplexer and bitwise mux for every stream. The unit run of `ct_decide`, which holds the recovery unit, takes 360 s of CPU time and 5.2 GB, so `make elab` needs about six minutes even on an idle machine. On a scratch copy of the tree before the shaper merge with only that line rewritten as an `if` on `cur_slot_q[stream]`, all of `make elab` took 56 s of CPU time and `ct_decide` 7 s.
+>>>>>>> infra
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
