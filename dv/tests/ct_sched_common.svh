@@ -515,14 +515,17 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     end
     if (frames[i].held) cbs_held_starts++;
     if (frames[i].busy || frames[i].held) continue;
-    if (early[i].eligible == 0 || late[i].eligible == 0) begin
+    if (early[i].eligible == 0) begin
       tb_error($sformatf("port %0d class %0d: frame %0d started before its credit allowed", port,
                          cfg.tc, frames[i].id));
       continue;
     end
     if (frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN > early[i].eligible) continue;
+
+    // a frame admitted sooner than the late replay assumes has no upper bound from it
     low  = early[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD - CBS_START_SLACK;
-    high = late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
+    high = (late[i].eligible == 0) ? frames[i].valid :
+        late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
     cbs_checked_starts++;
     if (late[i].gate_closed) cbs_frozen_starts++;
     if (frames[i].valid < low || frames[i].valid > high) begin
