@@ -93,7 +93,7 @@ Each line gives the issue and its reason.
 - The per-class maximum SDU is checked at admission only. A frame admitted before a commit that lowers the limit or shortens its class's windows is not checked again at the head of its queue, so it can still block that queue (the head check of DR-15 is not built).
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
-- The top-level shaper tests `cbs_gate_frozen`, `cbs_idle_slope` and `cbs_burst` fail. Their checks place each charge at the frame's first beat and do not allow for a frame that no longer fits in its window, while the design charges at the selection, up to a frame ahead of the start, as the specification gives. The shaper unit testbench and the rate checks of these tests pass.
+- The top-level shaper checks bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. A frame is taken as queued from 0 to 64 cycles after its last ingress beat.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, over an hour of CPU time at the present simulation speed, which misses the one-hour target for `make target-load`.
 - The 64-byte full-load figure was measured on the tree before the gate control list, meter and recovery RTL was merged.
