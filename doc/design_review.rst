@@ -36,14 +36,14 @@ named after the testbench.
        into the new list.
      - While a commit is pending, the effective time counts as a close for every class
        the new list does not keep open, and the new entries follow in the look-ahead.
-     - gcl_commit_guard_band (a known failure)
+     - gcl_commit_guard_band
    * - DR-3
      - high
      - A preemptable frame is held mid-frame and the express frame picked for an opening
        gate waits behind it in a single egress context.
      - Two complete egress contexts per port, one per stream, each with its own reader,
        staging, editor and output register.
-     - tx_two_contexts, gcl_hold_express_open (a known failure)
+     - tx_two_contexts, gcl_hold_express_open
    * - DR-4
      - high
      - With one hash, 1,024 varied keys overflow about 5% of the four-way buckets, so
@@ -86,7 +86,7 @@ named after the testbench.
        to the first boundary at or after it. The stretch or cut is decided at each old
        cycle start on the look-ahead timeline, and a cycle whose decision point has
        passed is cut.
-     - gcl_past_commit_extension (a known failure)
+     - gcl_past_commit_extension
    * - DR-9
      - high
      - A commit lands inside a set-and-hold window and the new list has no release, so
@@ -174,7 +174,7 @@ named after the testbench.
      - Any forward advance of more than 16 ns in one cycle, normal advance plus servo
        correction, is a time step, and every schedule restarts from the new time.
      - step detection by ``tb_ct_time`` (16 ns normal, 17 ns a step), schedule restart by
-       gcl_time_step_forward (a known failure) and the step tests of the list engine unit
+       gcl_time_step_forward and the step tests of the list engine unit
        testbench
    * - DR-20
      - high
