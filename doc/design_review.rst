@@ -141,8 +141,8 @@ named after the testbench.
      - Each queue head is checked against the maximum SDU in force when it becomes head
        and after every flip. A frame too long is discarded, freed and counted as
        DROP_OVERRUN.
-     - planned test gcl_commit_long_head, which needs the per-class maximum SDU and its
-       registers
+     - not covered, because the head check is not built (a known issue). cbs_max_sdu
+       covers the check at admission.
    * - DR-16
      - high
      - A frame of a changed stream is in flight across the commit. The recovery reset is
