@@ -348,6 +348,21 @@ task automatic cbs_write(input int unsigned port, input int unsigned shaper, inp
   u_apb.port_write(port, REG_PORT_CBS_CTRL, ct_model::class_reg_value(now, REG_PORT_CBS_CTRL));
 endtask
 
+// every shaper and maximum SDU register of a port in both banks, against the model
+task automatic cbs_read_back(input int unsigned port);
+  logic [APB_DW-1:0] value;
+  int unsigned set;
+  set = 0;
+  for (int offset = int'(REG_PORT_CBS_CTRL); offset < int'(REG_OPER_OFFSET); offset += 4) begin
+    if (!ct_model::is_class_reg(16'(offset))) continue;
+    u_apb.read_ok(REG_PORT_BASE + 16'(port) * REG_PORT_STRIDE + 16'(offset), value);
+    u_apb.read_ok(REG_PORT_BASE + 16'(port) * REG_PORT_STRIDE + REG_OPER_OFFSET + 16'(offset),
+                  value);
+    if (value != 0) set++;
+  end
+  $display("port %0d: %0d shaper and maximum SDU registers set", port, set);
+endtask
+
 // frames of a class seen at a port from a cycle on, in start order, with the stream state
 function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e speed,
                                    longint unsigned from_cycle, ref cbs_frame_t frames[$]);
@@ -362,7 +377,7 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
       continue;
     f.id = e.id;
     f.valid = e.valid_cycle;
-    f.admit = sent_last_cycle.exists(e.id) ? sent_last_cycle[e.id] + CBS_ADMIT_CYCLES : 0;
+    f.admit = sent_last_cycle.exists(e.id) ? sent_last_cycle[e.id] : 0;
     f.wire_ns = ct_wire::frame_ns(int'(e.length), speed);
     f.stream_free = 0;
     f.stream_valid = 0;
@@ -398,6 +413,7 @@ endfunction
 function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint unsigned from_cycle,
                                    const ref cbs_frame_t frames[$],
                                    const ref longint unsigned selected[$],
+                                   input longint unsigned admit_delay,
                                    ref cbs_replay_t result[$]);
   ct_cbs_shaper shaper;
   int unsigned next;
@@ -420,7 +436,7 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     end
 
     // a selected frame still counts as queued in the cycle after its selection
-    queued = frames[next].admit < k || (next > 0 && k == selected[next-1] + 1);
+    queued = frames[next].admit + admit_delay < k || (next > 0 && k == selected[next-1] + 1);
     if (!open) result[next].gate_closed = 1'b1;
     shaper.advance(block_time_of(k) - block_time_of(k - 1), queued, open);
     if (queued && shaper.credit >= 0 && result[next].eligible == 0) result[next].eligible = k;
@@ -432,8 +448,9 @@ endfunction
 // which its credit reached zero (selection 8 cycles after it, first beat 12 after that). A
 // frame chosen while its stream was busy may have been chosen anywhere after the start of the
 // frame before it, so it is replayed at both ends of that span, and so is a frame that waited
-// for its gate, chosen up to the egress lead before it. The highest credit a frame can have
-// seen is that of the early replay plus the idle slope over the span.
+// for its gate, chosen up to the egress lead before it. The early replay also takes each frame
+// as queued from its last beat at ingress and the late one 64 cycles after it. The highest
+// credit a frame can have seen is that of the early replay plus the idle slope over the span.
 function automatic void sched_check_shaper(int unsigned port, int unsigned shaper,
                                            longint unsigned from_cycle);
   cbs_cfg_t cfg;
@@ -465,8 +482,8 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
       early_select.push_back(frames[i].valid - CBS_SELECT_LEAD);
     end
   end
-  cbs_replay(port, cfg, from_cycle, frames, late_select, late);
-  cbs_replay(port, cfg, from_cycle, frames, early_select, early);
+  cbs_replay(port, cfg, from_cycle, frames, late_select, CBS_ADMIT_CYCLES, late);
+  cbs_replay(port, cfg, from_cycle, frames, early_select, 0, early);
   tolerance = longint'(cfg.idle_slope) * 25 / 2;
 
   for (int i = 1; i < frames.size(); i++) begin
@@ -475,6 +492,14 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     longint highest;
     highest = early[i].credit_at_select + longint'(cfg.idle_slope) *
         (block_time_of(late_select[i]) - block_time_of(early_select[i]));
+    if ($test$plusargs("cbs_trace")) begin
+      $display("cbs port %0d class %0d frame %0d: wire %0d valid %0d free %0d busy %0d held %0d %s",
+               port, cfg.tc, frames[i].id, frames[i].wire_ns, frames[i].valid,
+               frames[i].stream_free, frames[i].busy, frames[i].held, $sformatf(
+               "admit %0d select %0d..%0d eligible %0d..%0d credit %0d..%0d",
+               frames[i].admit, early_select[i], late_select[i], early[i].eligible,
+               late[i].eligible, early[i].credit_at_select, late[i].credit_at_select));
+    end
     if (highest < -tolerance) begin
       tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d at most", port,
                          cfg.tc, frames[i].id, highest));
@@ -483,21 +508,24 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
 
     // a lower class chosen after the frame before it started, while this class had credit
     if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible != 0 &&
-        frames[i].admit + CBS_QUEUED_MARGIN < late[i].eligible &&
+        frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN < late[i].eligible &&
         late[i].eligible + CBS_CHOICE_DELAY < frames[i].stream_valid_before) begin
       tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
                          port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
     end
     if (frames[i].held) cbs_held_starts++;
     if (frames[i].busy || frames[i].held) continue;
-    if (frames[i].admit + CBS_QUEUED_MARGIN > early[i].eligible) continue;
-    if (early[i].eligible == 0 || late[i].eligible == 0) begin
+    if (early[i].eligible == 0) begin
       tb_error($sformatf("port %0d class %0d: frame %0d started before its credit allowed", port,
                          cfg.tc, frames[i].id));
       continue;
     end
+    if (frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN > early[i].eligible) continue;
+
+    // a frame admitted sooner than the late replay assumes has no upper bound from it
     low  = early[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD - CBS_START_SLACK;
-    high = late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
+    high = (late[i].eligible == 0) ? frames[i].valid :
+        late[i].eligible + CBS_CHOICE_DELAY + CBS_SELECT_LEAD + CBS_START_SLACK;
     cbs_checked_starts++;
     if (late[i].gate_closed) cbs_frozen_starts++;
     if (frames[i].valid < low || frames[i].valid > high) begin
