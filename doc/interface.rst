@@ -1156,8 +1156,7 @@ when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). Th
 cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 
 1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
-   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``Wr + W``. Nothing else changes in that
-   cycle.
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W``. Nothing else changes in that cycle.
 2. Otherwise the advance is split between the send window and idle time:
    ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds count as
    idle.
@@ -1183,8 +1182,7 @@ Rule 1 spends the credit of the whole frame at the selection and rule 2 holds th
 during the frame's wire time, so the credit after the window equals that of the continuous
 model of 8.6.8.2, in which credit falls at the send slope while the frame is sent. A class
 with enough credit for two frames can therefore have its second frame chosen right after
-the first and sent back to back, and because the second window is added to what is left
-of the first, the credit stays held until both frames have had their wire time. The window also stands for the time the frame waits
+the first and sent back to back. The window also stands for the time the frame waits
 behind another frame of its stream, so a frame chosen while its stream is busy starts
 accruing credit again before its own transmission has ended.
 

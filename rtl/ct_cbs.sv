@@ -23,13 +23,12 @@ module ct_cbs
 );
 
   localparam int unsigned ADV_W = 5;
-  localparam int unsigned WIRE_W = WIRE_NS_W;
-  localparam int unsigned WIN_W = WIRE_NS_W + 1;
+  localparam int unsigned WIN_W = WIRE_NS_W;
   localparam int unsigned SPLIT = 10;
   localparam int unsigned INC_W = CBS_SLOPE_W + ADV_W;
   localparam int unsigned PROD_LO_W = CBS_SLOPE_W + SPLIT;
-  localparam int unsigned PROD_HI_W = CBS_SLOPE_W + WIRE_W - SPLIT;
-  localparam int unsigned PROD_W = CBS_SLOPE_W + WIRE_W;
+  localparam int unsigned PROD_HI_W = CBS_SLOPE_W + WIN_W - SPLIT;
+  localparam int unsigned PROD_W = CBS_SLOPE_W + WIN_W;
   localparam int unsigned CHARGE_MAX_BITS_LOG = 21;
   localparam int unsigned BLOCK_CYCLES = PIPE_STAGES - 1;
   localparam int unsigned BLOCK_W = $clog2(BLOCK_CYCLES + 1);
@@ -37,9 +36,6 @@ module ct_cbs
   typedef logic signed [CBS_CREDIT_W-1:0] credit_t;
   typedef logic [ADV_W-1:0] adv_t;
   typedef logic [WIN_W-1:0] win_t;
-  typedef logic [WIRE_W-1:0] wire_t;
-
-  localparam win_t WIN_MAX = '1;
 
   typedef enum logic [2:0] {
     MODE_HOLD,
@@ -74,7 +70,7 @@ module ct_cbs
 
   // time advance and wire time
   adv_t adv2_q;
-  wire_t wire2_q;
+  win_t wire2_q;
   logic [NUM_TC-1:0] gate2_q;
   logic [NUM_TC-1:0] backlog2_q;
   logic sel2_q;
@@ -87,7 +83,7 @@ module ct_cbs
   mode_e [NUM_SHAPERS-1:0] mode3_q, mode4_q, mode5_q, mode6_q;
   logic [NUM_SHAPERS-1:0] cap_hi3_q, cap_hi4_q;
   adv_t [NUM_SHAPERS-1:0] idle3_q;
-  wire_t [NUM_SHAPERS-1:0] wire3_q;
+  win_t [NUM_SHAPERS-1:0] wire3_q;
   logic [NUM_SHAPERS-1:0][INC_W-1:0] inc4_q;
   logic [NUM_SHAPERS-1:0][PROD_LO_W-1:0] prod_lo4_q;
   logic [NUM_SHAPERS-1:0][PROD_HI_W-1:0] prod_hi4_q;
@@ -153,7 +149,7 @@ module ct_cbs
       restart2_q <= '0;
     end else begin
       adv2_q     <= (advance[TIME_W-1:ADV_W] == '0) ? adv_t'(advance) : '0;
-      wire2_q    <= wire_ns(sel_len1_q, speed1_q);
+      wire2_q    <= win_t'(wire_ns(sel_len1_q, speed1_q));
       gate2_q    <= gate1_q;
       backlog2_q <= backlog1_q;
       sel2_q     <= sel1_q;
@@ -192,16 +188,14 @@ module ct_cbs
         wire3_q[s]   <= wire2_q;
         // a frame selected in the cycle of a restart is charged from zero
         if (restart2_q[s] && selected) begin
-          window_q[s] <= win_t'(wire2_q);
+          window_q[s] <= wire2_q;
           mode3_q[s]  <= MODE_RESTART_CHARGE;
         end else if (restart2_q[s] || !enable2_q[s]) begin
           window_q[s] <= '0;
           mode3_q[s]  <= restart2_q[s] ? MODE_RESTART : MODE_HOLD;
         end else if (selected) begin
-          // frames chosen back to back send one after the other, so their windows add up
-          window_q[s] <= (window_q[s] > WIN_MAX - win_t'(wire2_q)) ? WIN_MAX :
-              window_q[s] + win_t'(wire2_q);
-          mode3_q[s] <= MODE_CHARGE;
+          window_q[s] <= wire2_q;
+          mode3_q[s]  <= MODE_CHARGE;
         end else begin
           window_q[s] <= window_next;
           if (backlog2_q[tc]) begin
@@ -231,7 +225,7 @@ module ct_cbs
         cap_hi4_q[s]  <= cap_hi3_q[s];
         inc4_q[s]     <= INC_W'(cfg1_q[s].idle_slope) * INC_W'(idle3_q[s]);
         prod_lo4_q[s] <= PROD_LO_W'(cfg1_q[s].send_slope) * PROD_LO_W'(wire3_q[s][SPLIT-1:0]);
-        prod_hi4_q[s] <= PROD_HI_W'(cfg1_q[s].send_slope) * PROD_HI_W'(wire3_q[s][WIRE_W-1:SPLIT]);
+        prod_hi4_q[s] <= PROD_HI_W'(cfg1_q[s].send_slope) * PROD_HI_W'(wire3_q[s][WIN_W-1:SPLIT]);
       end
     end
 
@@ -328,7 +322,7 @@ module ct_cbs
                (mode6_q[s] == MODE_CHARGE) |-> ($signed(credit_d[s]) >= $signed(limit6_q[s])))
     `CT_ASSERT(a_credit_range, ($signed(credit_q[s]) < $signed(CREDIT_BOUND)) && ($signed(
                credit_q[s]) > -$signed(CREDIT_BOUND)))
-    `CT_ASSERT(a_window_no_wrap, selected |-> (window_q[s] <= WIN_MAX - win_t'(wire2_q)))
+    `CT_ASSERT(a_window_range, window_q[s] <= win_t'(wire_ns(len_t'('1), SPEED_100M)))
   end
 
   always_comb begin

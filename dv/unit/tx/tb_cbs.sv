@@ -122,7 +122,7 @@ module tb_cbs;
       if (sel_valid && int'(sel_tc) == tc) begin
         model_credit[s] = max_of(
             model_credit[s] - longint'(cfg[s].send_slope) * wire_time(int'(sel_len), speed), low);
-        model_window[s] += wire_time(int'(sel_len), speed);
+        model_window[s] = wire_time(int'(sel_len), speed);
         continue;
       end
       sent = min_of(model_window[s], advance);
