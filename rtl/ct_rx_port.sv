@@ -49,18 +49,8 @@ module ct_rx_port
   localparam int unsigned SLOT_W = $clog2(FRAME_SLOTS + 1);
   localparam int unsigned LKP_W = $clog2(LKP_SLOTS + 1);
   localparam int unsigned INDEX_W = 4;
-  localparam int unsigned LANE_W = $clog2(BEATS_PER_CELL);
-  localparam int unsigned SUM_W = LEN_W + 1;
-  localparam int unsigned STAGING = 2;
-  localparam int unsigned KEEP_CNT_W = $clog2(KEEP_W + 1);
   localparam port_t PORT_ID = port_t'(PORT);
   localparam len_t HW_MAX_LEN = len_t'(MAX_FRAME_BYTES);
-
-  typedef enum logic [1:0] {
-    STG_EMPTY,
-    STG_FILL,
-    STG_QUEUED
-  } stg_state_e;
 
   typedef struct packed {
     logic  ver;
@@ -141,234 +131,66 @@ module ct_rx_port
     in_limit_q <= (glob_cfg_i.max_frame_len > HW_MAX_LEN) ? HW_MAX_LEN : glob_cfg_i.max_frame_len;
   end
 
-  // frame tracking
-  logic sync_q;
-  logic busy_q;
-  len_t len_q;
-  logic [LANE_W-1:0] lane_q;
-  logic [INDEX_W-1:0] index_q;
-  len_t limit_q;
-  logic admit_q;
-  logic store_q;
-  logic nobuf_q;
-  logic over_q;
-  logic frame_ver_q;
-  cell_t head_q;
-  cell_t tail_q;
-  frame_cells_t cells_q;
-  cell_t pre_q;
-  logic pre_valid_q;
-
+  // frame tracking and cell assembly
   logic [SLOT_W-1:0] inflight_q;
   logic [LKP_W-1:0] lkp_pend_q;
-
+  logic admit_ok;
   logic fragment_beat;
   logic frame_beat;
   logic sof;
   logic eof;
-  logic [KEEP_CNT_W-1:0] beat_count;
-  logic has_bytes;
-  logic [SUM_W-1:0] len_sum;
-  len_t len_next;
-  len_t limit;
-  logic over_now;
-  logic over;
-  logic admit_ok;
   logic admit;
   logic frame_ver;
-  logic store_pre;
-  logic store_beat;
-  logic new_cell;
-  logic cell_ok;
+  logic [INDEX_W-1:0] frame_index;
+  len_t len_next;
+  logic over;
+  logic nobuf;
   logic start;
-  logic nobuf_now;
-  logic refill;
-
-  stg_state_e [STAGING-1:0] stg_q;
-  logic fill_q;
-  logic wr_q;
-  logic prev_waiting;
-  logic fill_open;
-
-  always_comb begin
-    beat_count = '0;
-    for (int unsigned lane = 0; lane < KEEP_W; lane++) begin
-      beat_count = beat_count + KEEP_CNT_W'(in_keep_q[lane]);
-    end
-  end
-
-  assign fragment_beat = in_valid_q && sync_q;
-  assign frame_beat = in_valid_q && !sync_q;
-  assign sof = frame_beat && !busy_q;
-  assign eof = in_valid_q && in_last_q;
-  assign has_bytes = in_keep_q[0];
-  assign len_sum = {1'b0, len_q} + SUM_W'(beat_count);
-  assign len_next = len_sum[LEN_W] ? '1 : len_sum[LEN_W-1:0];
-  assign limit = sof ? in_limit_q : limit_q;
-  assign over_now = frame_beat && (len_sum > SUM_W'(limit));
-  assign over = over_q || over_now;
-  assign admit_ok = (inflight_q < SLOT_W'(FRAME_SLOTS)) && (lkp_pend_q < LKP_W'(LKP_SLOTS));
-  assign admit = sof ? admit_ok : admit_q;
-  assign frame_ver = sof ? in_ver_q : frame_ver_q;
-  assign store_pre = sof ? admit_ok : store_q;
-  assign store_beat = frame_beat && store_pre && !over_now && has_bytes;
-  assign new_cell = store_beat && (lane_q == '0);
-  assign cell_ok = pre_valid_q && alloc_valid_i && (stg_q[fill_q] == STG_EMPTY);
-  assign start = new_cell && cell_ok;
-  assign nobuf_now = new_cell && !cell_ok;
-  assign refill = !pre_valid_q && alloc_valid_i;
-  assign alloc_pop_o = start || refill;
-
-  assign fill_open = (stg_q[fill_q] == STG_FILL);
-
-  // staging actions
-  logic write_beat;
-  logic close;
-  logic complete;
-  logic complete_last;
-  logic prev_end;
-  logic prev_mark;
+  frame_cells_t frame_cells;
+  cell_t next_cell;
+  cell_t frame_head;
+  cell_t frame_tail;
+  logic last_cell_done;
   logic prev_done;
 
-  // A frame that stops on a cell boundary has already queued its last cell. That cell is
-  // marked as the last one, or counted at once if its write is already done.
-  always_comb begin
-    write_beat = store_beat && ((lane_q != '0) || cell_ok);
-    close = frame_beat && store_pre && (over_now || nobuf_now || (eof && !has_bytes));
-    complete = (write_beat && (eof || (lane_q == LANE_W'(BEATS_PER_CELL - 1)))) ||
-        (close && fill_open);
-    complete_last = eof || close;
-    prev_end = close && !fill_open && (cells_q != '0);
-    prev_mark = prev_end && prev_waiting;
-    prev_done = prev_end && !prev_waiting;
-  end
+  assign admit_ok = (inflight_q < SLOT_W'(FRAME_SLOTS)) && (lkp_pend_q < LKP_W'(LKP_SLOTS));
 
-  // frame state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q      <= 1'b1;
-      busy_q      <= 1'b0;
-      len_q       <= '0;
-      lane_q      <= '0;
-      index_q     <= '0;
-      limit_q     <= '0;
-      admit_q     <= 1'b0;
-      store_q     <= 1'b0;
-      nobuf_q     <= 1'b0;
-      over_q      <= 1'b0;
-      frame_ver_q <= 1'b0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      cells_q     <= '0;
-      pre_q       <= '0;
-      pre_valid_q <= 1'b0;
-    end else begin
-      if (in_valid_q) begin
-        if (eof) begin
-          sync_q  <= 1'b0;
-          busy_q  <= 1'b0;
-          len_q   <= '0;
-          lane_q  <= '0;
-          index_q <= '0;
-          store_q <= 1'b0;
-          nobuf_q <= 1'b0;
-          over_q  <= 1'b0;
-          cells_q <= '0;
-        end else begin
-          busy_q <= !sync_q;
-          len_q  <= len_next;
-          if (has_bytes) begin
-            lane_q <= lane_q + 1'b1;
-            if (index_q != '1) begin
-              index_q <= index_q + 1'b1;
-            end
-          end
-          store_q <= store_pre && !close;
-          nobuf_q <= nobuf_q || nobuf_now || (sof && !admit_ok);
-          over_q  <= over;
-          if (start) begin
-            cells_q <= cells_q + 1'b1;
-          end
-        end
-      end
-      if (sof) begin
-        limit_q     <= in_limit_q;
-        admit_q     <= admit_ok;
-        frame_ver_q <= in_ver_q;
-      end
-      if (start) begin
-        if (cells_q == '0) begin
-          head_q <= pre_q;
-        end
-        tail_q <= pre_q;
-      end
-      if (alloc_pop_o) begin
-        pre_q       <= alloc_cell_i;
-        pre_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  // two cells of staging, written to the buffer in fill order
-  cell_t [STAGING-1:0] stg_addr_q;
-  cell_t [STAGING-1:0] stg_next_q;
-  logic [STAGING-1:0] stg_last_q;
-  cell_data_t stg_data_q[STAGING];
-  logic cell_wr_fire;
-  logic last_cell_done;
-
-  assign cell_wr_valid_o = (stg_q[wr_q] == STG_QUEUED);
-  assign cell_wr_fire = cell_wr_valid_o && cell_wr_ready_i;
-  assign last_cell_done = cell_wr_fire && stg_last_q[wr_q];
-  assign prev_waiting = (stg_q[!fill_q] == STG_QUEUED) && !(cell_wr_fire && (wr_q == !fill_q));
-
-  always_comb begin
-    cell_wr_o.addr = stg_addr_q[wr_q];
-    cell_wr_o.next = stg_next_q[wr_q];
-    cell_wr_o.data = stg_data_q[wr_q];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stg_q      <= {STAGING{STG_EMPTY}};
-      stg_addr_q <= '0;
-      stg_next_q <= '0;
-      stg_last_q <= '0;
-      fill_q     <= 1'b0;
-      wr_q       <= 1'b0;
-    end else begin
-      if (cell_wr_fire) begin
-        stg_q[wr_q] <= STG_EMPTY;
-        wr_q        <= !wr_q;
-      end
-      if (prev_mark) begin
-        stg_last_q[!fill_q] <= 1'b1;
-      end
-      if (start) begin
-        stg_q[fill_q]      <= STG_FILL;
-        stg_addr_q[fill_q] <= pre_q;
-        stg_next_q[fill_q] <= alloc_cell_i;
-      end
-      if (complete) begin
-        stg_q[fill_q]      <= STG_QUEUED;
-        stg_last_q[fill_q] <= complete_last;
-        fill_q             <= !fill_q;
-      end
-    end
-  end
-
-  // bytes past the frame end stay zero
-  always_ff @(posedge clk_i) begin
-    if (write_beat) begin
-      for (int unsigned lane = 0; lane < BEATS_PER_CELL; lane++) begin
-        if (lane_q == LANE_W'(lane)) begin
-          stg_data_q[fill_q][lane*BEAT_W+:BEAT_W] <= in_data_q;
-        end else if (lane_q == '0) begin
-          stg_data_q[fill_q][lane*BEAT_W+:BEAT_W] <= '0;
-        end
-      end
-    end
-  end
+  ct_rx_cells #(
+      .INDEX_W(INDEX_W)
+  ) u_cells (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (in_valid_q),
+      .beat_data_i     (in_data_q),
+      .beat_keep_i     (in_keep_q),
+      .beat_last_i     (in_last_q),
+      .beat_ver_i      (in_ver_q),
+      .limit_i         (in_limit_q),
+      .admit_ok_i      (admit_ok),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_cell_i    (alloc_cell_i),
+      .alloc_pop_o     (alloc_pop_o),
+      .cell_wr_valid_o (cell_wr_valid_o),
+      .cell_wr_o       (cell_wr_o),
+      .cell_wr_ready_i (cell_wr_ready_i),
+      .fragment_beat_o (fragment_beat),
+      .frame_beat_o    (frame_beat),
+      .sof_o           (sof),
+      .eof_o           (eof),
+      .admit_o         (admit),
+      .frame_ver_o     (frame_ver),
+      .index_o         (frame_index),
+      .len_o           (len_next),
+      .over_o          (over),
+      .nobuf_o         (nobuf),
+      .start_o         (start),
+      .cells_o         (frame_cells),
+      .pre_o           (next_cell),
+      .head_o          (frame_head),
+      .tail_o          (frame_tail),
+      .last_cell_done_o(last_cell_done),
+      .prev_done_o     (prev_done)
+  );
 
   // header parser
   logic parse_l2_valid;
@@ -390,7 +212,7 @@ module ct_rx_port
       .beat_data_i  (in_data_q),
       .beat_sof_i   (sof),
       .beat_eof_i   (eof),
-      .beat_index_i (index_q),
+      .beat_index_i (frame_index),
       .beat_bytes_i (len_next),
       .ver_i        (in_ver_q),
       .time_i       (in_time_q),
@@ -427,7 +249,7 @@ module ct_rx_port
       reason = DROP_MAC_ERROR;
     end else if (over || (len_next < len_t'(MIN_FRAME_BYTES))) begin
       reason = DROP_LENGTH;
-    end else if (nobuf_q || nobuf_now || !admit) begin
+    end else if (nobuf || !admit) begin
       reason = DROP_NO_BUFFER;
     end
   end
@@ -449,10 +271,10 @@ module ct_rx_port
       if (eof) begin
         end_reason_q    <= reason;
         end_bytes_q     <= len_next;
-        end_has_cells_q <= start || (cells_q != '0);
-        end_head_q      <= (start && (cells_q == '0)) ? pre_q : head_q;
-        end_tail_q      <= start ? pre_q : tail_q;
-        end_cells_q     <= cells_q + frame_cells_t'(start);
+        end_has_cells_q <= start || (frame_cells != '0);
+        end_head_q      <= (start && (frame_cells == '0)) ? next_cell : frame_head;
+        end_tail_q      <= start ? next_cell : frame_tail;
+        end_cells_q     <= frame_cells + frame_cells_t'(start);
         end_ver_q       <= frame_ver;
       end
     end
@@ -682,7 +504,6 @@ module ct_rx_port
   assign unused = ^{glob_cfg_i, port_cfg_i, parse_l2, parse_ip, end_count, cls_count};
 
   `CT_ASSERT(a_ready_stays, ready_i |=> ready_i)
-  `CT_ASSERT_HOLD(a_cell_wr_hold, cell_wr_valid_o, cell_wr_ready_i, cell_wr_o)
   `CT_ASSERT_HOLD(a_free_hold, free_valid_o, free_ready_i, free_o)
   `CT_ASSERT_HOLD(a_lkp_hold, lkp_valid_o, lkp_ready_i, lkp_o)
   `CT_ASSERT_HOLD(a_rec_hold, rec_valid_o, rec_ready_i, rec_o)
@@ -698,19 +519,8 @@ module ct_rx_port
   `CT_ASSERT(a_parser_end_aligned, parse_end_valid == (end_valid_q && end_admit_q))
   `CT_ASSERT(a_good_has_cells, rec_valid_o |-> (end_head.cells != '0))
   `CT_ASSERT(a_credit_bound, credit_q <= inflight_q)
-  `CT_ASSERT(a_staging_order, (stg_q[wr_q] == STG_EMPTY) |-> (stg_q[!wr_q] != STG_QUEUED))
-  `CT_ASSERT(a_one_filling, !((stg_q[0] == STG_FILL) && (stg_q[1] == STG_FILL)))
-  `CT_ASSERT(a_one_credit, !(last_cell_done && prev_done))
-  `CT_ASSERT(a_pop_needs_cell, alloc_pop_o |-> alloc_valid_i)
-  `CT_ASSERT(a_cells_bound, cells_q <= frame_cells_t'(MAX_FRAME_CELLS))
-  `CT_COVER(c_staging_full, new_cell && pre_valid_q && alloc_valid_i && !cell_ok)
-  `CT_COVER(c_no_cell, new_cell && !(pre_valid_q && alloc_valid_i))
   `CT_COVER(c_refused, sof && !admit_ok)
-  `CT_COVER(c_cut, frame_beat && store_pre && over_now && !eof)
-  `CT_COVER(c_last_marked, prev_mark)
-  `CT_COVER(c_last_counted, prev_done)
   `CT_COVER(c_end_fifo_busy, end_count > SLOT_W'(FRAME_SLOTS / 2))
-  `CT_COVER(c_two_queued, (stg_q[0] == STG_QUEUED) && (stg_q[1] == STG_QUEUED))
   `CT_ASSERT_KNOWN(a_ctrl_known, {cell_wr_valid_o, free_valid_o, lkp_valid_o, rec_valid_o,
                                   rx_frame_o, drop_valid_o, alloc_pop_o, ver_busy_o})
 

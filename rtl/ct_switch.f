@@ -6,6 +6,7 @@ rtl/ct_ram_1r1w.sv
 rtl/ct_time.sv
 rtl/ct_rx_fifo.sv
 rtl/ct_rx_parser.sv
+rtl/ct_rx_cells.sv
 rtl/ct_rx_port.sv
 rtl/ct_lkp_hash.sv
 rtl/ct_lkp_bank_table.sv
