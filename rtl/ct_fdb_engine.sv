@@ -60,15 +60,8 @@ module ct_fdb_engine
 
   localparam int unsigned ENTRY_W = $bits(fdb_entry_t);
   localparam int unsigned WAY_W = $clog2(FDB_WAYS);
-  // longest chain of learned entries moved to make room for one new key
-  localparam int unsigned MOVE_DEPTH = 32;
-  // a learn walks no further while a sweep waits for the engine, which bounds a sweep row
-  localparam int unsigned SWEEP_MOVE_DEPTH = 8;
-  localparam int unsigned DEPTH_W = $clog2(MOVE_DEPTH + 1);
-  localparam logic [15:0] LFSR_SEED = 16'hace1;
   localparam int unsigned STARVE_CYCLES = 8;
   localparam int unsigned WAIT_W = $clog2(STARVE_CYCLES + 1);
-  localparam logic [FDB_AGE_W-1:0] AGE_FULL = '1;
   // A waiting sweep takes the engine once learning has used this many cycles since the
   // sweep's last row. That is three plain learns, so learning keeps up with the worst-case
   // frame rate, and a single relocating learn is enough.
@@ -79,33 +72,6 @@ module ct_fdb_engine
 
   function automatic port_mask_t port_bit(input port_t port);
     return port_mask_t'(1) << port;
-  endfunction
-
-  // first way of mask at or after start, wrapping
-  function automatic logic [WAY_W-1:0] pick_way(input logic [FDB_WAYS-1:0] mask,
-                                                input logic [WAY_W-1:0] start);
-    logic [WAY_W-1:0] way;
-    logic [WAY_W-1:0] pick;
-    pick = start;
-    for (int step = FDB_WAYS - 1; step >= 0; step--) begin
-      way = start + WAY_W'(step);
-      if (mask[way]) pick = way;
-    end
-    return pick;
-  endfunction
-
-  function automatic tbl_data_t entry_data(input fdb_row_t row, input logic bank);
-    fdb_entry_t entry;
-    tbl_data_t  data;
-    entry.is_static = row.is_static;
-    entry.ports = row.is_static ? row.ports[bank] : (row.valid != '0) ? port_bit(row.port) : '0;
-    entry.vid = row.key.vid;
-    entry.mac = row.key.mac;
-    data = '0;
-    data[ENTRY_W-1:0] = entry;
-    data[ENTRY_W+:FDB_AGE_W] = row.age;
-    data[TBL_DATA_W-1] = row.valid[bank];
-    return data;
   endfunction
 
   fdb_row_t [FDB_WAYS-1:0] rd_row;
@@ -136,25 +102,30 @@ module ct_fdb_engine
   logic [SHARE_W-1:0] share_q, share_d;
   logic share_due;
   logic sweep_wait;
-  logic [DEPTH_W-1:0] depth_limit;
-  logic sweep_bound;
   logic init_done_q, init_done_d;
   logic sync_done_d;
   logic [WAIT_W-1:0] wait_q, wait_d;
 
-  // relocation: the path is a stack of occupied slots, newest at index 0
-  logic [MOVE_DEPTH-1:0][WAY_W-1:0] path_way_q, path_way_d;
-  row_addr_t [MOVE_DEPTH-1:0] path_row_q, path_row_d;
-  logic [DEPTH_W-1:0] path_len_q, path_len_d;
-  logic [WAY_W-1:0] dest_way_q, dest_way_d;
-  row_addr_t dest_row_q, dest_row_d;
-  fdb_key_t move_key_q, move_key_d;
-  port_t move_port_q, move_port_d;
-  fdb_row_t place_row_q, place_row_d;
-  logic copying_q, copying_d;
-  logic [15:0] lfsr_q;
-  logic [FDB_WAYS-1:0] in_path;
-  logic [FDB_WAYS-1:0] same_side;
+  // row evaluation and relocation walk
+  logic [FDB_WAYS-1:0] eval_mask;
+  fdb_row_t [FDB_WAYS-1:0] eval_row;
+  tbl_rsp_t eval_rsp;
+  port_mask_t eval_fail;
+  logic start_move;
+  logic move_found;
+  logic move_extend;
+  fdb_key_t move_key;
+  logic [WAY_W-1:0] head_way;
+  row_addr_t head_row;
+  logic [WAY_W-1:0] dest_way;
+  row_addr_t dest_row;
+  fdb_row_t place_row;
+  logic copying;
+  logic path_pending;
+  // insert makes every entry static, so the command's is_static bit is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  fdb_entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic bg_read;
   logic bg_write;
@@ -169,7 +140,7 @@ module ct_fdb_engine
   always_comb begin
     unique case (state_q)
       ST_HASH: hash_key_o = op_key_q;
-      ST_MOVE_HASH: hash_key_o = move_key_q;
+      ST_MOVE_HASH: hash_key_o = move_key;
       default: hash_key_o = learn_key_i;
     endcase
   end
@@ -179,58 +150,55 @@ module ct_fdb_engine
   assign sweep_next = sweep_row_q + row_addr_t'(1);
   assign share_due = (share_q == SHARE_W'(SWEEP_SHARE));
   assign sweep_wait = sweep_active_q || sync_pend_q || (age_pend_q && age_en_i);
-  assign depth_limit = ((op_q == OP_LEARN) && sweep_wait) ? DEPTH_W'(SWEEP_MOVE_DEPTH) :
-      DEPTH_W'(MOVE_DEPTH);
   assign sweep_on = (op_q == OP_SWEEP) && (sweep_row_q != row_addr_t'(FDB_ROWS - 1))
       && !learn_pend_i && !cmd_pend_q;
 
-  // slots a moving entry may take
-  assign sweep_bound = sweep_active_q
-      && ((sweep_q == SWEEP_AGE) || ((sweep_q == SWEEP_FLUSH) && flush_mask_q[move_port_q]));
+  assign entry = fdb_entry_t'(cmd_q.data[ENTRY_W-1:0]);
 
-  always_comb begin
-    for (int unsigned way = 0; way < FDB_WAYS; way++) begin
-      in_path[way] = 1'b0;
-      for (int unsigned depth = 0; depth < MOVE_DEPTH; depth++) begin
-        if ((DEPTH_W'(depth) < path_len_q) && (path_way_q[depth] == WAY_W'(way))
-            && (path_row_q[depth] == op_row_q[way])) begin
-          in_path[way] = 1'b1;
-        end
-      end
-      // An entry the running sweep acts on never crosses the sweep's next row, so the sweep
-      // visits it exactly once. The sync leaves learned entries alone.
-      same_side[way] = !sweep_bound
-          || ((op_row_q[way] < sweep_row_q) == (path_row_q[0] < sweep_row_q));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lfsr_q <= LFSR_SEED;
-    end else begin
-      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
-    end
-  end
+  ct_fdb_eval u_eval (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ver_i         (ver_i),
+      .admin_i       (admin_q),
+      .learn_i       (op_q == OP_LEARN),
+      .cmd_i         (op_q == OP_CMD),
+      .key_i         (op_key_q),
+      .port_i        (op_port_q),
+      .req_i         (cmd_q),
+      .rsp_i         (rsp_hold_q),
+      .sweep_active_i(sweep_active_q),
+      .sweep_sync_i  (sweep_q == SWEEP_SYNC),
+      .sweep_age_i   (sweep_q == SWEEP_AGE),
+      .sweep_flush_i (sweep_q == SWEEP_FLUSH),
+      .oper_i        (oper_q),
+      .flush_mask_i  (flush_mask_q),
+      .sweep_row_i   (sweep_row_q),
+      .short_i       ((op_q == OP_LEARN) && sweep_wait),
+      .rd_row_i      (rd_row),
+      .row_i         (op_row_q),
+      .eval_i        (state_q == ST_EVAL),
+      .move_eval_i   (state_q == ST_MOVE_EVAL),
+      .copy_i        (state_q == ST_COPY_EVAL),
+      .written_i     ((state_q == ST_WRITE) && bg_gnt),
+      .wr_mask_o     (eval_mask),
+      .wr_row_o      (eval_row),
+      .rsp_o         (eval_rsp),
+      .learn_fail_o  (eval_fail),
+      .start_o       (start_move),
+      .found_o       (move_found),
+      .extend_o      (move_extend),
+      .move_key_o    (move_key),
+      .head_way_o    (head_way),
+      .head_row_o    (head_row),
+      .dest_way_o    (dest_way),
+      .dest_row_o    (dest_row),
+      .place_o       (place_row),
+      .copying_o     (copying),
+      .pending_o     (path_pending)
+  );
 
   // engine: one read-modify-write of the four ways at a time
   always_comb begin
-    logic [FDB_WAYS-1:0] match;
-    logic [FDB_WAYS-1:0] free;
-    logic [FDB_WAYS-1:0] movable;
-    logic [FDB_WAYS-1:0] alt_free;
-    logic [FDB_WAYS-1:0] alt_move;
-    logic [WAY_W-1:0] match_way;
-    logic [WAY_W-1:0] free_way;
-    logic [WAY_W-1:0] alt_way;
-    logic [WAY_W-1:0] move_way;
-    logic [WAY_W-1:0] read_way;
-    logic start_move;
-    // insert makes every entry static, so the command's is_static bit is not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    fdb_entry_t entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    fdb_row_t row;
-
     state_d        = state_q;
     op_d           = op_q;
     op_key_d       = op_key_q;
@@ -258,43 +226,10 @@ module ct_fdb_engine
     read_next      = 1'b0;
     learn_fail_o   = '0;
     learn_pop_o    = 1'b0;
-    path_way_d     = path_way_q;
-    path_row_d     = path_row_q;
-    path_len_d     = path_len_q;
-    dest_way_d     = dest_way_q;
-    dest_row_d     = dest_row_q;
-    move_key_d     = move_key_q;
-    move_port_d    = move_port_q;
-    place_row_d    = place_row_q;
-    copying_d      = copying_q;
-    start_move     = 1'b0;
 
     if (period_end_i) begin
       age_pend_d = 1'b1;
     end
-
-    match = '0;
-    free  = '0;
-    for (int unsigned way = 0; way < FDB_WAYS; way++) begin
-      match[way] = (rd_row[way].valid != '0) && (rd_row[way].key == op_key_q);
-      free[way] = (rd_row[way].valid == '0);
-      movable[way] = !free[way] && !rd_row[way].is_static;
-      alt_free[way] = free[way] && (WAY_W'(way) != path_way_q[0]) && same_side[way];
-      alt_move[way] = movable[way] && (WAY_W'(way) != path_way_q[0]) && same_side[way]
-          && !in_path[way];
-    end
-    match_way = '0;
-    free_way  = '0;
-    alt_way   = '0;
-    for (int way = FDB_WAYS - 1; way >= 0; way--) begin
-      if (match[way]) match_way = WAY_W'(way);
-      if (free[way]) free_way = WAY_W'(way);
-      if (alt_free[way]) alt_way = WAY_W'(way);
-    end
-    move_way = pick_way((state_q == ST_EVAL) ? movable : alt_move, lfsr_q[WAY_W-1:0]);
-    read_way = cmd_q.index[FDB_ROW_W+:WAY_W];
-    entry = fdb_entry_t'(cmd_q.data[ENTRY_W-1:0]);
-    row = '0;
 
     unique case (state_q)
       ST_INIT: begin
@@ -387,131 +322,11 @@ module ct_fdb_engine
           read_next = 1'b1;
           bg_read   = 1'b1;
         end
-        wr_mask_d = '0;
-        wr_row_d  = rd_row;
-        unique case (op_q)
-          OP_LEARN: begin
-            if (match != '0) begin
-              row = rd_row[match_way];
-              if (!row.is_static && ((row.port != op_port_q) || (row.age != AGE_FULL))) begin
-                row.port = op_port_q;
-                row.age = AGE_FULL;
-                wr_row_d[match_way] = row;
-                wr_mask_d[match_way] = 1'b1;
-              end
-            end else begin
-              row.valid = '1;
-              row.port  = op_port_q;
-              row.age   = AGE_FULL;
-              row.key   = op_key_q;
-              if (free != '0) begin
-                wr_row_d[free_way]  = row;
-                wr_mask_d[free_way] = 1'b1;
-              end else if (movable != '0) begin
-                start_move = 1'b1;
-              end else begin
-                learn_fail_o = port_bit(op_port_q);
-              end
-            end
-          end
-
-          OP_CMD: begin
-            rsp_hold_d.status = TST_OK;
-            unique case (cmd_q.op)
-              TOP_READ: begin
-                rsp_hold_d.data = entry_data(rd_row[read_way], cmd_q.view ? ver_i : !ver_i);
-              end
-              TOP_LOOKUP: begin
-                rsp_hold_d.index = TBL_INDEX_W'({match_way, op_row_q[match_way]});
-                rsp_hold_d.data  = entry_data(rd_row[match_way], cmd_q.view ? ver_i : !ver_i);
-                if ((match == '0) || !rd_row[match_way].valid[cmd_q.view?ver_i : !ver_i]) begin
-                  rsp_hold_d.status = TST_NOT_FOUND;
-                  rsp_hold_d.index  = cmd_q.index;
-                  rsp_hold_d.data   = '0;
-                end
-              end
-              TOP_DELETE: begin
-                row = rd_row[match_way];
-                rsp_hold_d.index = TBL_INDEX_W'({match_way, op_row_q[match_way]});
-                if ((match == '0) || (row.is_static && !row.valid[admin_q])) begin
-                  rsp_hold_d.status = TST_NOT_FOUND;
-                  rsp_hold_d.index  = cmd_q.index;
-                end else begin
-                  row.valid[admin_q] = 1'b0;
-                  if (!row.is_static || (row.valid == '0)) begin
-                    row = '0;
-                  end
-                  wr_row_d[match_way]  = row;
-                  wr_mask_d[match_way] = 1'b1;
-                end
-              end
-              default: begin
-                if (match != '0) begin
-                  row = rd_row[match_way];
-                  if (!row.is_static) begin
-                    row.is_static = 1'b1;
-                    row.ports[!admin_q] = port_bit(row.port);
-                  end
-                  row.valid[admin_q] = 1'b1;
-                  row.ports[admin_q] = entry.ports;
-                  wr_row_d[match_way] = row;
-                  wr_mask_d[match_way] = 1'b1;
-                  rsp_hold_d.index = TBL_INDEX_W'({match_way, op_row_q[match_way]});
-                end else begin
-                  row.valid[admin_q] = 1'b1;
-                  row.is_static = 1'b1;
-                  row.ports[admin_q] = entry.ports;
-                  row.key = op_key_q;
-                  if (free != '0) begin
-                    wr_row_d[free_way] = row;
-                    wr_mask_d[free_way] = 1'b1;
-                    rsp_hold_d.index = TBL_INDEX_W'({free_way, op_row_q[free_way]});
-                  end else if (movable != '0) begin
-                    start_move = 1'b1;
-                    rsp_hold_d.index = TBL_INDEX_W'({move_way, op_row_q[move_way]});
-                  end else begin
-                    rsp_hold_d.status = TST_FULL;
-                  end
-                end
-              end
-            endcase
-          end
-
-          default: begin
-            for (int unsigned way = 0; way < FDB_WAYS; way++) begin
-              row = rd_row[way];
-              unique case (sweep_q)
-                SWEEP_SYNC: begin
-                  row.valid[!oper_q] = row.valid[oper_q];
-                  row.ports[!oper_q] = row.ports[oper_q];
-                end
-                SWEEP_AGE: begin
-                  if ((row.valid != '0) && !row.is_static) begin
-                    if (row.age == '0) begin
-                      row = '0;
-                    end else begin
-                      row.age = row.age - FDB_AGE_W'(1);
-                    end
-                  end
-                end
-                default: begin
-                  if ((row.valid != '0) && !row.is_static && flush_mask_q[row.port]) begin
-                    row = '0;
-                  end
-                end
-              endcase
-              wr_row_d[way]  = row;
-              wr_mask_d[way] = (row != rd_row[way]);
-            end
-          end
-        endcase
+        wr_mask_d    = eval_mask;
+        wr_row_d     = eval_row;
+        rsp_hold_d   = eval_rsp;
+        learn_fail_o = eval_fail;
         if (start_move) begin
-          place_row_d = row;
-          path_way_d = {path_way_q[MOVE_DEPTH-2:0], move_way};
-          path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
-          path_len_d = DEPTH_W'(1);
-          move_key_d = rd_row[move_way].key;
-          move_port_d = rd_row[move_way].port;
           state_d = ST_MOVE_HASH;
         end else if (wr_mask_d == '0) begin
           finish = 1'b1;
@@ -525,17 +340,16 @@ module ct_fdb_engine
       ST_WRITE: begin
         bg_write = 1'b1;
         if (bg_gnt) begin
-          copying_d = 1'b0;
-          if (!copying_q) begin
+          if (!copying) begin
             finish = 1'b1;
-          end else if (path_len_q != '0) begin
-            op_row_d[path_way_q[0]] = path_row_q[0];
+          end else if (path_pending) begin
+            op_row_d[head_way] = head_row;
             state_d = ST_COPY_READ;
           end else begin
             wr_mask_d = '0;
-            wr_mask_d[dest_way_q] = 1'b1;
-            wr_row_d[dest_way_q] = place_row_q;
-            op_row_d[dest_way_q] = dest_row_q;
+            wr_mask_d[dest_way] = 1'b1;
+            wr_row_d[dest_way] = place_row;
+            op_row_d[dest_way] = dest_row;
           end
         end
       end
@@ -554,20 +368,12 @@ module ct_fdb_engine
       end
 
       ST_MOVE_EVAL: begin
-        if (alt_free != '0) begin
-          dest_way_d = alt_way;
-          dest_row_d = op_row_q[alt_way];
-          op_row_d[path_way_q[0]] = path_row_q[0];
+        if (move_found) begin
+          op_row_d[head_way] = head_row;
           state_d = ST_COPY_READ;
-        end else if ((alt_move != '0) && (path_len_q < depth_limit)) begin
-          path_way_d = {path_way_q[MOVE_DEPTH-2:0], move_way};
-          path_row_d = {path_row_q[MOVE_DEPTH-2:0], op_row_q[move_way]};
-          path_len_d = path_len_q + DEPTH_W'(1);
-          move_key_d = rd_row[move_way].key;
-          move_port_d = rd_row[move_way].port;
+        end else if (move_extend) begin
           state_d = ST_MOVE_HASH;
         end else begin
-          path_len_d = '0;
           finish = 1'b1;
           if (op_q == OP_CMD) begin
             rsp_hold_d.status = TST_FULL;
@@ -588,15 +394,9 @@ module ct_fdb_engine
 
       ST_COPY_EVAL: begin
         wr_mask_d = '0;
-        wr_mask_d[dest_way_q] = 1'b1;
-        wr_row_d[dest_way_q] = rd_row[path_way_q[0]];
-        op_row_d[dest_way_q] = dest_row_q;
-        dest_way_d = path_way_q[0];
-        dest_row_d = path_row_q[0];
-        path_way_d = {WAY_W'(0), path_way_q[MOVE_DEPTH-1:1]};
-        path_row_d = {row_addr_t'(0), path_row_q[MOVE_DEPTH-1:1]};
-        path_len_d = path_len_q - DEPTH_W'(1);
-        copying_d = 1'b1;
+        wr_mask_d[dest_way] = 1'b1;
+        wr_row_d[dest_way] = rd_row[head_way];
+        op_row_d[dest_way] = dest_row;
         state_d = ST_WRITE;
       end
 
@@ -672,15 +472,6 @@ module ct_fdb_engine
       init_done_q    <= 1'b0;
       sync_done_o    <= 1'b0;
       wait_q         <= '0;
-      path_way_q     <= '0;
-      path_row_q     <= '0;
-      path_len_q     <= '0;
-      dest_way_q     <= '0;
-      dest_row_q     <= '0;
-      move_key_q     <= '0;
-      move_port_q    <= '0;
-      place_row_q    <= '0;
-      copying_q      <= 1'b0;
     end else begin
       state_q        <= state_d;
       op_q           <= op_d;
@@ -704,15 +495,6 @@ module ct_fdb_engine
       init_done_q    <= init_done_d;
       sync_done_o    <= sync_done_d;
       wait_q         <= wait_d;
-      path_way_q     <= path_way_d;
-      path_row_q     <= path_row_d;
-      path_len_q     <= path_len_d;
-      dest_way_q     <= dest_way_d;
-      dest_row_q     <= dest_row_d;
-      move_key_q     <= move_key_d;
-      move_port_q    <= move_port_d;
-      place_row_q    <= place_row_d;
-      copying_q      <= copying_d;
       if (cmd_valid_i) begin
         cmd_q <= cmd_i;
       end
@@ -729,15 +511,6 @@ module ct_fdb_engine
   assign wdata_o      = wr_row_q;
 
   `CT_ASSERT(a_one_cmd, cmd_valid_i |-> !cmd_pend_q && (state_q == ST_IDLE || op_q != OP_CMD))
-  `CT_ASSERT(
-      a_move_learned,
-      (state_q == ST_COPY_EVAL) |-> !rd_row[path_way_q[0]].is_static && (rd_row[path_way_q[0]].valid == '1))
-  `CT_ASSERT(a_path_bound, path_len_q <= DEPTH_W'(MOVE_DEPTH))
-  // a chain runs to its end before the sweep takes another row
-  `CT_ASSERT(a_sweep_holds, ((path_len_q != '0) || copying_q) |=> $stable(sweep_row_q))
-  `CT_ASSERT(
-      a_move_same_side,
-      (state_q == ST_COPY_EVAL) && sweep_active_q && ((sweep_q == SWEEP_AGE) || ((sweep_q == SWEEP_FLUSH) && flush_mask_q[rd_row[path_way_q[0]].port])) |-> ((path_row_q[0] < sweep_row_q) == (dest_row_q < sweep_row_q)))
   `CT_ASSERT(a_rsp_pulse, rsp_valid_o |=> !rsp_valid_o)
 
 endmodule

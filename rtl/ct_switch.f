@@ -11,6 +11,7 @@ rtl/ct_rx_port.sv
 rtl/ct_lkp_hash.sv
 rtl/ct_lkp_bank_table.sv
 rtl/ct_sid_table.sv
+rtl/ct_fdb_eval.sv
 rtl/ct_fdb_engine.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv

@@ -9,7 +9,8 @@ seeds=${SEEDS:-"1 2 3"}
 if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+"$root/rtl" +incdir+"$here" -CFLAGS -O1 --top-module tb_lkp -Mdir "$build/tb_lkp" \
   "$root/rtl/ct_pkg.sv" "$root/rtl/ct_ram_sp.sv" "$root/rtl/ct_lkp_hash.sv" \
-  "$root/rtl/ct_lkp_bank_table.sv" "$root/rtl/ct_sid_table.sv" "$root/rtl/ct_fdb_engine.sv" \
+  "$root/rtl/ct_lkp_bank_table.sv" "$root/rtl/ct_sid_table.sv" "$root/rtl/ct_fdb_eval.sv" \
+  "$root/rtl/ct_fdb_engine.sv" \
   "$root/rtl/ct_fdb.sv" \
   "$root/rtl/ct_classify.sv" "$here/tb_lkp.sv" >"$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"

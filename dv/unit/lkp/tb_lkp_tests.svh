@@ -888,10 +888,10 @@ int unsigned fdb_path_max = 0;
 always @(posedge clk) begin
   if (u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) fdb_moves++;
   if (u_dut.u_fdb.s1_en_q && ((u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_READ)
-      || (u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) || u_dut.u_fdb.u_engine.copying_q)) begin
+      || (u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) || u_dut.u_fdb.u_engine.u_eval.copying_q)) begin
     fdb_move_lookups++;
   end
-  if (int'(u_dut.u_fdb.u_engine.path_len_q) > fdb_path_max) fdb_path_max = int'(u_dut.u_fdb.u_engine.path_len_q);
+  if (int'(u_dut.u_fdb.u_engine.u_eval.path_len_q) > fdb_path_max) fdb_path_max = int'(u_dut.u_fdb.u_engine.u_eval.path_len_q);
 end
 
 // every known address is still held, on its port and with an age in [age_min, age_max]
@@ -968,7 +968,7 @@ int unsigned bound_moves = 0;
 always @(posedge clk) begin
   if ((u_dut.u_fdb.u_engine.state_q == FDB_ST_COPY_EVAL) && u_dut.u_fdb.u_engine.sweep_active_q) begin
     if ((u_dut.u_fdb.u_engine.sweep_q == FDB_SWEEP_AGE) || ((u_dut.u_fdb.u_engine.sweep_q == FDB_SWEEP_FLUSH)
-        && u_dut.u_fdb.u_engine.flush_mask_q[u_dut.u_fdb.u_engine.rd_row[u_dut.u_fdb.u_engine.path_way_q[0]].port])) begin
+        && u_dut.u_fdb.u_engine.flush_mask_q[u_dut.u_fdb.u_engine.rd_row[u_dut.u_fdb.u_engine.u_eval.path_way_q[0]].port])) begin
       bound_moves++;
     end
   end

@@ -105,7 +105,6 @@ Each line gives the issue and its reason.
 - The minimum stream gate interval for exact first-byte evaluation is 12 us, because the gate engine visits a gate every 4 cycles.
 - The reference model cannot predict a meter result that depends on the exact metering time, so the top-level meter tests use rates and spacings that avoid such frames, and target 4 uses zero-rate meters.
 - The model check of the recovery pipeline took 938 s on a loaded machine, over the five-minute budget for a model.
-- `ct_fdb_engine.sv` (about 750 lines) is past the 600-line split guideline.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
