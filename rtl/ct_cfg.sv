@@ -91,28 +91,8 @@ module ct_cfg
   localparam int unsigned OPER_OFFSET = 'h80;
   localparam int unsigned PORT_STRIDE = 'h100;
   localparam int unsigned CNT_STRIDE = 'h80;
-  localparam int unsigned PORT_VLAN_OFFSET = 'h00;
-  localparam int unsigned PORT_SPEED_OFFSET = 'h04;
-  localparam int unsigned PORT_PRIO_MAP_OFFSET = 'h08;
-  localparam int unsigned PORT_PREEMPT_OFFSET = 'h0c;
-  localparam int unsigned PORT_QUEUE_LIMIT_OFFSET = 'h10;
-  localparam int unsigned PORT_LIMIT_OFFSET = 'h14;
-  localparam int unsigned PORT_GCL_LEN_OFFSET = 'h18;
-  localparam int unsigned PORT_CYCLE_TIME_OFFSET = 'h1c;
-  localparam int unsigned PORT_CYCLE_EXT_OFFSET = 'h20;
-  localparam int unsigned PORT_HOLD_ADV_OFFSET = 'h24;
-  localparam int unsigned PORT_REL_ADV_OFFSET = 'h28;
-  localparam int unsigned PORT_CBS_CTRL_OFFSET = 'h2c;
-  localparam int unsigned PORT_MAX_SDU_OFFSET = 'h40;
-  localparam int unsigned PORT_CBS_OFFSET = 'h60;
-  localparam int unsigned CBS_REG_W = 2;
-
   // reset values
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4354_0100;
-  localparam int unsigned NUM_10G_PORTS = 2;
-  localparam vid_t RESET_PVID = VID_W'(1);
-  localparam cell_cnt_t RESET_QUEUE_LIMIT = CELL_CNT_W'(512);
-  localparam cell_cnt_t RESET_PORT_LIMIT = CELL_CNT_W'(1536);
   localparam len_t RESET_MAX_FRAME_LEN = LEN_W'(1522);
   localparam logic [APB_DW-1:0] RESET_AGE_PERIOD_US = 1_000_000;
 
@@ -140,23 +120,7 @@ module ct_cfg
     REG_TBL_STATUS,
     REG_TBL_DATA,
     REG_MAX_FRAME_LEN,
-    REG_PORT_VLAN,
-    REG_PORT_SPEED,
-    REG_PORT_PRIO_MAP,
-    REG_PORT_PREEMPT,
-    REG_PORT_QUEUE_LIMIT,
-    REG_PORT_LIMIT,
-    REG_PORT_GCL_LEN,
-    REG_PORT_CYCLE_TIME,
-    REG_PORT_CYCLE_EXT,
-    REG_PORT_HOLD_ADV,
-    REG_PORT_REL_ADV,
-    REG_PORT_CBS_CTRL,
-    REG_PORT_MAX_SDU,
-    REG_PORT_CBS_IDLE,
-    REG_PORT_CBS_SEND,
-    REG_PORT_CBS_HI,
-    REG_PORT_CBS_LO,
+    REG_PORT,
     REG_COUNTER,
     REG_CLASS_COUNTER
   } reg_e;
@@ -213,48 +177,12 @@ module ct_cfg
     logic                   busy;
   } tbl_status_reg_t;
 
-  typedef struct packed {
-    logic [16:0] reserved_hi;
-    tc_t         tc1;
-    logic [2:0]  reserved_en1;
-    logic        enable1;
-    logic        reserved_tc0;
-    tc_t         tc0;
-    logic [2:0]  reserved_en0;
-    logic        enable0;
-  } cbs_ctrl_reg_t;
-
-  typedef struct packed {
-    logic [13:0] reserved_hi;
-    logic        learn_en;
-    logic        vlan_filter_en;
-    logic        reserved_lo;
-    pcp_t        default_pcp;
-    vid_t        pvid;
-  } port_vlan_reg_t;
-
-  function automatic port_cfg_t port_reset(input int unsigned port);
-    port_cfg_t cfg;
-    cfg             = '0;
-    cfg.pvid        = RESET_PVID;
-    cfg.learn_en    = 1'b1;
-    cfg.speed       = (port < NUM_10G_PORTS) ? SPEED_10G : SPEED_1G;
-    cfg.queue_limit = RESET_QUEUE_LIMIT;
-    cfg.port_limit  = RESET_PORT_LIMIT;
-    for (int tc = 0; tc < NUM_TC; tc++) begin
-      cfg.prio_map[tc] = TC_W'(tc);
-    end
-    return cfg;
-  endfunction
-
   function automatic reg_sel_t decode(input logic [APB_AW-1:0] addr);
     reg_sel_t sel;
-    logic [$clog2(OPER_OFFSET)-1:0] offset;
     sel      = '0;
     sel.id   = REG_NONE;
     sel.word = addr[BYTE_SEL_W+:WORD_W];
     sel.port = addr[$clog2(PORT_STRIDE)+:PORT_W];
-    offset   = addr[$clog2(OPER_OFFSET)-1:0];
     if (addr[BYTE_SEL_W-1:0] == '0) begin
       unique case (addr)
         ADDR_ID: sel.id = REG_ID;
@@ -287,34 +215,7 @@ module ct_cfg
             sel.id = REG_TBL_DATA;
           end else if ((addr & ~APB_AW'(NUM_PORTS * PORT_STRIDE - 1)) == ADDR_PORT_BASE) begin
             sel.oper = addr[$clog2(OPER_OFFSET)];
-            unique case (32'(offset))
-              PORT_VLAN_OFFSET: sel.id = REG_PORT_VLAN;
-              PORT_SPEED_OFFSET: sel.id = REG_PORT_SPEED;
-              PORT_PRIO_MAP_OFFSET: sel.id = REG_PORT_PRIO_MAP;
-              PORT_PREEMPT_OFFSET: sel.id = REG_PORT_PREEMPT;
-              PORT_QUEUE_LIMIT_OFFSET: sel.id = REG_PORT_QUEUE_LIMIT;
-              PORT_LIMIT_OFFSET: sel.id = REG_PORT_LIMIT;
-              PORT_GCL_LEN_OFFSET: sel.id = REG_PORT_GCL_LEN;
-              PORT_CYCLE_TIME_OFFSET: sel.id = REG_PORT_CYCLE_TIME;
-              PORT_CYCLE_EXT_OFFSET: sel.id = REG_PORT_CYCLE_EXT;
-              PORT_HOLD_ADV_OFFSET: sel.id = REG_PORT_HOLD_ADV;
-              PORT_REL_ADV_OFFSET: sel.id = REG_PORT_REL_ADV;
-              PORT_CBS_CTRL_OFFSET: sel.id = REG_PORT_CBS_CTRL;
-              default: begin
-                if (32'(offset) >= PORT_CBS_OFFSET) begin
-                  unique case (sel.word[CBS_REG_W-1:0])
-                    2'd0: sel.id = REG_PORT_CBS_IDLE;
-                    2'd1: sel.id = REG_PORT_CBS_SEND;
-                    2'd2: sel.id = REG_PORT_CBS_HI;
-                    default: sel.id = REG_PORT_CBS_LO;
-                  endcase
-                end else if (32'(offset) >= PORT_MAX_SDU_OFFSET) begin
-                  sel.id = REG_PORT_MAX_SDU;
-                end else begin
-                  sel.id = REG_NONE;
-                end
-              end
-            endcase
+            sel.id   = REG_PORT;
           end else if ((addr & ~APB_AW'(NUM_PORTS * CNT_STRIDE - 1)) == ADDR_CNT_BASE) begin
             sel.port = addr[$clog2(CNT_STRIDE)+:PORT_W];
             if (32'(addr[BYTE_SEL_W+:CNT_IDX_W]) < NUM_PORT_CNT) begin
@@ -338,141 +239,8 @@ module ct_cfg
 
   function automatic logic staged(input reg_e id);
     return id inside {REG_COMMIT_TIME_LO, REG_COMMIT_TIME_HI, REG_COMMIT_CYCLE,
-        REG_MAX_FRAME_LEN, REG_PORT_VLAN, REG_PORT_SPEED, REG_PORT_PRIO_MAP,
-        REG_PORT_PREEMPT, REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT} || sched_reg(id) || class_reg(id);
+        REG_MAX_FRAME_LEN, REG_PORT};
   endfunction
-
-  function automatic logic class_reg(input reg_e id);
-    return id inside {REG_PORT_CBS_CTRL, REG_PORT_MAX_SDU, REG_PORT_CBS_IDLE, REG_PORT_CBS_SEND,
-        REG_PORT_CBS_HI, REG_PORT_CBS_LO};
-  endfunction
-
-  function automatic logic [APB_DW-1:0] class_read(input class_cfg_t cfg, input reg_e id,
-                                                   input logic [WORD_W-1:0] word);
-    cbs_ctrl_reg_t ctrl;
-    logic shaper;
-    ctrl         = '0;
-    ctrl.enable0 = cfg.shaper[0].enable;
-    ctrl.tc0     = cfg.shaper[0].tc;
-    ctrl.enable1 = cfg.shaper[1].enable;
-    ctrl.tc1     = cfg.shaper[1].tc;
-    shaper       = word[CBS_REG_W];
-    unique case (id)
-      REG_PORT_CBS_CTRL: return ctrl;
-      REG_PORT_MAX_SDU: return APB_DW'(cfg.max_sdu[word[TC_W-1:0]]);
-      REG_PORT_CBS_IDLE: return APB_DW'(cfg.shaper[shaper].idle_slope);
-      REG_PORT_CBS_SEND: return APB_DW'(cfg.shaper[shaper].send_slope);
-      REG_PORT_CBS_HI: return APB_DW'(cfg.shaper[shaper].hi_credit);
-      REG_PORT_CBS_LO: return APB_DW'(cfg.shaper[shaper].lo_credit);
-      default: return '0;
-    endcase
-  endfunction
-
-  // reserved bits of a written value are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic class_cfg_t class_write(input class_cfg_t cfg, input reg_e id,
-                                             input logic [WORD_W-1:0] word,
-                                             input logic [APB_DW-1:0] data);
-    cbs_ctrl_reg_t ctrl;
-    class_cfg_t result;
-    logic shaper;
-    ctrl   = cbs_ctrl_reg_t'(data);
-    result = cfg;
-    shaper = word[CBS_REG_W];
-    unique case (id)
-      REG_PORT_CBS_CTRL: begin
-        result.shaper[0].enable = ctrl.enable0;
-        result.shaper[0].tc     = ctrl.tc0;
-        result.shaper[1].enable = ctrl.enable1;
-        result.shaper[1].tc     = ctrl.tc1;
-      end
-      REG_PORT_MAX_SDU: result.max_sdu[word[TC_W-1:0]] = data[LEN_W-1:0];
-      REG_PORT_CBS_IDLE: result.shaper[shaper].idle_slope = data[CBS_SLOPE_W-1:0];
-      REG_PORT_CBS_SEND: result.shaper[shaper].send_slope = data[CBS_SLOPE_W-1:0];
-      REG_PORT_CBS_HI: result.shaper[shaper].hi_credit = data[CBS_LIMIT_W-1:0];
-      REG_PORT_CBS_LO: result.shaper[shaper].lo_credit = data[CBS_LIMIT_W-1:0];
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic sched_reg(input reg_e id);
-    return id inside {REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT,
-        REG_PORT_HOLD_ADV, REG_PORT_REL_ADV};
-  endfunction
-
-  function automatic logic [APB_DW-1:0] sched_read(input sched_cfg_t cfg, input reg_e id);
-    unique case (id)
-      REG_PORT_GCL_LEN: return APB_DW'(cfg.gcl_len);
-      REG_PORT_CYCLE_TIME: return cfg.cycle_time;
-      REG_PORT_CYCLE_EXT: return cfg.cycle_ext;
-      REG_PORT_HOLD_ADV: return APB_DW'(cfg.hold_adv);
-      REG_PORT_REL_ADV: return APB_DW'(cfg.rel_adv);
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic sched_cfg_t sched_write(input sched_cfg_t cfg, input reg_e id,
-                                             input logic [APB_DW-1:0] data);
-    sched_cfg_t result;
-    result = cfg;
-    unique case (id)
-      REG_PORT_GCL_LEN: result.gcl_len = data[GCL_LEN_W-1:0];
-      REG_PORT_CYCLE_TIME: result.cycle_time = data;
-      REG_PORT_CYCLE_EXT: result.cycle_ext = data;
-      REG_PORT_HOLD_ADV: result.hold_adv = data[HOLD_ADV_W-1:0];
-      REG_PORT_REL_ADV: result.rel_adv = data[HOLD_ADV_W-1:0];
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-
-  function automatic logic [APB_DW-1:0] port_read(input port_cfg_t cfg, input reg_e id);
-    port_vlan_reg_t vlan;
-    logic [APB_DW-1:0] value;
-    vlan                = '0;
-    vlan.pvid           = cfg.pvid;
-    vlan.default_pcp    = cfg.default_pcp;
-    vlan.vlan_filter_en = cfg.vlan_filter_en;
-    vlan.learn_en       = cfg.learn_en;
-    unique case (id)
-      REG_PORT_VLAN: value = vlan;
-      REG_PORT_SPEED: value = APB_DW'(cfg.speed);
-      REG_PORT_PRIO_MAP: value = APB_DW'(cfg.prio_map);
-      REG_PORT_PREEMPT: value = APB_DW'(cfg.tc_preempt);
-      REG_PORT_QUEUE_LIMIT: value = APB_DW'(cfg.queue_limit);
-      REG_PORT_LIMIT: value = APB_DW'(cfg.port_limit);
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
-  // reserved bits of a written value are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic port_cfg_t port_write(input port_cfg_t cfg, input reg_e id,
-                                           input logic [APB_DW-1:0] data);
-    port_vlan_reg_t vlan;
-    port_cfg_t result;
-    vlan   = port_vlan_reg_t'(data);
-    result = cfg;
-    unique case (id)
-      REG_PORT_VLAN: begin
-        result.pvid           = vlan.pvid;
-        result.default_pcp    = vlan.default_pcp;
-        result.vlan_filter_en = vlan.vlan_filter_en;
-        result.learn_en       = vlan.learn_en;
-      end
-      REG_PORT_SPEED: result.speed = speed_e'(data[$bits(speed_e)-1:0]);
-      REG_PORT_PRIO_MAP: result.prio_map = data[NUM_TC*TC_W-1:0];
-      REG_PORT_PREEMPT: result.tc_preempt = data[NUM_TC-1:0];
-      REG_PORT_QUEUE_LIMIT: result.queue_limit = data[CELL_CNT_W-1:0];
-      REG_PORT_LIMIT: result.port_limit = data[CELL_CNT_W-1:0];
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // state
   logic ready_q;
@@ -485,18 +253,8 @@ module ct_cfg
   logic [APB_DW-1:0] commit_cycle_q;
   len_t max_len_admin_q;
   len_t max_len_oper_q;
-  port_cfg_t [1:0][NUM_PORTS-1:0] port_bank_q;
-  port_cfg_t [NUM_PORTS-1:0] port_admin;
-  port_cfg_t [NUM_PORTS-1:0] port_oper;
-  sched_cfg_t [1:0][NUM_PORTS-1:0] sched_bank_q;
-  sched_cfg_t [NUM_PORTS-1:0] sched_admin;
-  sched_cfg_t [NUM_PORTS-1:0] sched_oper;
-  logic [NUM_PORTS-1:0] sched_written_q;
-  cbs_cfg_t [1:0][NUM_PORTS-1:0][NUM_SHAPERS-1:0] cbs_bank_q;
-  len_t [1:0][NUM_PORTS-1:0][NUM_TC-1:0] sdu_bank_q;
-  class_cfg_t class_written;
-  class_cfg_t [NUM_PORTS-1:0] class_admin;
-  class_cfg_t [NUM_PORTS-1:0] class_oper;
+  logic port_hit;
+  logic [APB_DW-1:0] port_rd_data;
 
   // apb
   logic pready_q;
@@ -555,7 +313,10 @@ module ct_cfg
     tbl_cmd_reg_t       cmd;
     tbl_status_reg_t    tbl_result;
 
-    sel_d                    = decode(paddr_i);
+    sel_d = decode(paddr_i);
+    if ((sel_d.id == REG_PORT) && !port_hit) begin
+      sel_d.id = REG_NONE;
+    end
 
     status                   = '0;
     status.ready             = ready_q;
@@ -602,21 +363,7 @@ module ct_cfg
       REG_TBL_STATUS: rd_data_d = tbl_result;
       REG_TBL_DATA: rd_data_d = tbl_data[sel_d.word];
       REG_MAX_FRAME_LEN: rd_data_d = APB_DW'(sel_d.oper ? max_len_oper_q : max_len_admin_q);
-      REG_PORT_VLAN, REG_PORT_SPEED, REG_PORT_PRIO_MAP, REG_PORT_PREEMPT,
-      REG_PORT_QUEUE_LIMIT, REG_PORT_LIMIT: begin
-        rd_data_d =
-            port_read(sel_d.oper ? port_oper[sel_d.port] : port_admin[sel_d.port], sel_d.id);
-      end
-      REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT, REG_PORT_HOLD_ADV,
-      REG_PORT_REL_ADV: begin
-        rd_data_d =
-            sched_read(sel_d.oper ? sched_oper[sel_d.port] : sched_admin[sel_d.port], sel_d.id);
-      end
-      REG_PORT_CBS_CTRL, REG_PORT_MAX_SDU, REG_PORT_CBS_IDLE, REG_PORT_CBS_SEND, REG_PORT_CBS_HI,
-      REG_PORT_CBS_LO: begin
-        rd_data_d = class_read(sel_d.oper ? class_oper[sel_d.port] : class_admin[sel_d.port],
-                               sel_d.id, sel_d.word);
-      end
+      REG_PORT: rd_data_d = port_rd_data;
       default: rd_data_d = '0;
     endcase
 
@@ -729,84 +476,27 @@ module ct_cfg
 
   // port register banks: software writes the bank out of service, the flip swaps the banks
   // and the sync copies the operational bank back over the other one
-  assign port_oper = port_bank_q[ver_o];
-  assign port_admin = port_bank_q[!ver_o];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          port_bank_q[bank][port] <= port_reset(port);
-        end
-      end
-    end else if (sync_req_o) begin
-      port_bank_q[!ver_o] <= port_oper;
-    end else if (write && !sel_q.oper) begin
-      port_bank_q[!ver_o][sel_q.port] <= port_write(port_admin[sel_q.port], sel_q.id, pwdata_i);
-    end
-  end
-
-  assign port_cfg_o      = port_oper;
-  assign port_cfg_bank_o = port_bank_q;
-
-  // list and hold registers, banked the same way
-  assign sched_oper      = sched_bank_q[ver_o];
-  assign sched_admin     = sched_bank_q[!ver_o];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sched_bank_q <= '0;
-    end else if (sync_req_o) begin
-      sched_bank_q[!ver_o] <= sched_oper;
-    end else if (write && !sel_q.oper && sched_reg(sel_q.id)) begin
-      sched_bank_q[!ver_o][sel_q.port] <= sched_write(sched_admin[sel_q.port], sel_q.id, pwdata_i);
-    end
-  end
-
-  // a list counts as written when its length, cycle or extension is written
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sched_written_q <= '0;
-    end else if (sync_req_o) begin
-      sched_written_q <= '0;
-    end else if (write && !sel_q.oper
-                 && (sel_q.id inside {REG_PORT_GCL_LEN, REG_PORT_CYCLE_TIME, REG_PORT_CYCLE_EXT})) begin
-      sched_written_q[sel_q.port] <= 1'b1;
-    end
-  end
-
-  assign sched_cfg_bank_o = sched_bank_q;
-
-  // per-class registers, banked the same way, with the shapers and the SDU limits in two
-  // arrays so that each stays a flip-flop array under 4,096 bits
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_class
-    assign class_oper[port] = '{
-            shaper: cbs_bank_q[ver_o][port],
-            max_sdu: sdu_bank_q[ver_o][port]
-        };
-    assign class_admin[port] = '{
-            shaper: cbs_bank_q[!ver_o][port],
-            max_sdu: sdu_bank_q[!ver_o][port]
-        };
-  end
-
-  assign class_written = class_write(class_admin[sel_q.port], sel_q.id, sel_q.word, pwdata_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cbs_bank_q <= '0;
-      sdu_bank_q <= '0;
-    end else if (sync_req_o) begin
-      cbs_bank_q[!ver_o] <= cbs_bank_q[ver_o];
-      sdu_bank_q[!ver_o] <= sdu_bank_q[ver_o];
-    end else if (write && !sel_q.oper && class_reg(sel_q.id)) begin
-      cbs_bank_q[!ver_o][sel_q.port] <= class_written.shaper;
-      sdu_bank_q[!ver_o][sel_q.port] <= class_written.max_sdu;
-    end
-  end
-
-  assign class_cfg_o = class_oper;
-  assign sched_written_o = sched_written_q;
+  ct_cfg_port u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .addr_i          (paddr_i[$clog2(NUM_PORTS*PORT_STRIDE)-1:0]),
+      .capture_i       (capture),
+      .write_i         (write && !sel_q.oper && (sel_q.id == REG_PORT)),
+      .write_port_i    (sel_q.port),
+      .write_word_i    (sel_q.word),
+      .data_i          (pwdata_i),
+      .ver_i           (ver_o),
+      .sync_i          (sync_req_o),
+      .locked_i        (commit_locked),
+      .flip_i          (flip_o),
+      .hit_o           (port_hit),
+      .rd_data_o       (port_rd_data),
+      .port_cfg_o      (port_cfg_o),
+      .port_cfg_bank_o (port_cfg_bank_o),
+      .sched_cfg_bank_o(sched_cfg_bank_o),
+      .sched_written_o (sched_written_o),
+      .class_cfg_o     (class_cfg_o)
+  );
 
   // maximum frame length is sampled at the first beat, so a register pair is enough
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -913,17 +603,9 @@ module ct_cfg
   `CT_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i)
   `CT_ASSERT_KNOWN(a_apb_ctrl_known, {psel_i, penable_i})
   `CT_ASSERT(a_ready_holds, ready_o |=> ready_o)
-  `CT_ASSERT(a_admin_locked, (commit_locked && !sync_req_o) |=> ($stable(port_bank_q) && $stable
-                             (max_len_admin_q)))
-  `CT_ASSERT(a_oper_at_flip, !flip_o |=> ($stable(port_oper) && $stable(max_len_oper_q)))
-  `CT_ASSERT(a_banks_equal_after_sync, sync_req_o |=> (port_bank_q[0] == port_bank_q[1]))
-  `CT_ASSERT(a_sched_banks_equal_after_sync, sync_req_o |=> (sched_bank_q[0] == sched_bank_q[1]))
-  `CT_ASSERT(a_sched_admin_locked, (commit_locked && !sync_req_o) |=> $stable(sched_bank_q))
-  `CT_ASSERT(a_class_banks_equal_after_sync,
-             sync_req_o |=> (cbs_bank_q[0] == cbs_bank_q[1] && sdu_bank_q[0] == sdu_bank_q[1]))
-  `CT_ASSERT(a_class_admin_locked, (commit_locked && !sync_req_o) |=> ($stable(cbs_bank_q)
-                                   && $stable(sdu_bank_q)))
-  `CT_ASSERT(a_class_oper_at_flip, !flip_o |=> $stable(class_oper))
+  `CT_ASSERT(a_admin_locked, (commit_locked && !sync_req_o) |=> ($stable(port_cfg_bank_o)
+                             && $stable(max_len_admin_q)))
+  `CT_ASSERT(a_oper_at_flip, !flip_o |=> ($stable(port_cfg_o) && $stable(max_len_oper_q)))
   `CT_ASSERT(a_sync_while_locked, sync_req_o |-> commit_syncing)
   `CT_ASSERT(a_counter_read_in_capture, cnt_rd_en_o |-> capture)
   `CT_ASSERT(a_no_write_on_error, (access && error_q) |-> !write)
