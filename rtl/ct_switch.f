@@ -6,10 +6,12 @@ rtl/ct_ram_1r1w.sv
 rtl/ct_time.sv
 rtl/ct_rx_fifo.sv
 rtl/ct_rx_parser.sv
+rtl/ct_rx_cells.sv
 rtl/ct_rx_port.sv
 rtl/ct_lkp_hash.sv
 rtl/ct_lkp_bank_table.sv
 rtl/ct_sid_table.sv
+rtl/ct_fdb_eval.sv
 rtl/ct_fdb_engine.sv
 rtl/ct_fdb.sv
 rtl/ct_classify.sv
@@ -40,5 +42,6 @@ rtl/ct_stats.sv
 rtl/ct_commit.sv
 rtl/ct_cfg_table.sv
 rtl/ct_tbl_route.sv
+rtl/ct_cfg_port.sv
 rtl/ct_cfg.sv
 rtl/ct_switch.sv
