@@ -149,7 +149,7 @@ Each line gives the issue and its reason.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 8,900 cycles per second (single-threaded `-O2` build, shared machine), which is about two and a half hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
 - The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
 - The timing figures are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout, and layout has not been run.
-- The synthesis and timing figures come from the tree before the credit-based shapers, the per-class maximum SDU and counters, and the split FDB and stream gate engines, so those changes are not yet timed.
+- The whole-design synthesis and timing figures come from the tree before the credit-based shapers, the per-class maximum SDU and counters, the look-ahead guard band change, the recovery flag rewrite and the file splits, so those changes are timed only where the section above says so.
 - The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame that no longer fits when its stream becomes free, because the MAC took the previous frame slower than the line rate, waits in its egress context and blocks its stream until a window in which it fits.
 - A CANCEL restarts every written list with closed gates up to its next cycle boundary.
