@@ -127,10 +127,11 @@ the stream identification table). The largest memory use is 9.3 GB, in the decis
 and the timing step needs 5.3 GB for 6 minutes. Any change to a source file reruns every unit, because the
 flow tracks the whole file list.
 
-On the present tree only the transmit port and the filter unit were synthesized again, each timed alone with
-30% of the clock as input and output delay. The transmit port (89,066 cells, with the shapers) has +264 ps
-worst setup slack, from the block-time input to the list engine's look-ahead time (`u_gcl/ttc_ahead_o`), and
-the filter unit has +838 ps. The whole design was not linked and timed again on this tree.
+On the present tree only the transmit port, the filter unit and the lookup unit were synthesized again, each
+timed alone with 30% of the clock as input and output delay. The transmit port (89,066 cells, with the
+shapers) has +264 ps worst setup slack, from the block-time input to the list engine's look-ahead time
+(`u_gcl/ttc_ahead_o`), the filter unit has +838 ps, and the lookup unit has +443 ps on a feed-through from
+`lkp_valid_i` to `lkp_ready_o` and +1,375 ps inside the split forwarding database. The whole design was not linked and timed again on this tree.
 
 ## Known issues
 
