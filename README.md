@@ -145,6 +145,7 @@ Each line gives the issue and its reason.
 - The per-class maximum SDU is checked at admission only. A frame admitted before a commit that lowers the limit or shortens its class's windows is not checked again at the head of its queue, so it can still block that queue (the head check of DR-15 is not built).
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - New shaper slopes and limits reach the rules of the 4 cycles before the flip as well, because the shaper pipeline reads them stage by stage.
+- The top-level shaper test `cbs_gate_frozen` fails on the merged tree (it passed on the shaper branch before the scheduled-start changes). With the 256 ns egress lead a shaped frame waiting behind a closed gate on a 1G port is chosen before the model's credit bound allows. The shaper's choice timing was specified before the lead changed, and the design and the model are not yet reconciled.
 - The top-level shaper checks bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. A frame is taken as queued from 0 to 64 cycles after its last ingress beat.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 8,900 cycles per second (single-threaded `-O2` build, shared machine), which is about two and a half hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
