@@ -164,7 +164,7 @@ Each line gives the issue and its reason.
 - An egress context can show a one-cycle gap within a frame if its urgent read waits four cycles or more. This happens only when the MAC pulls faster than line rate, and an assertion reports it.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The 15-minute aim for `.ci/run` is not shown. Its phases were timed one by one on a shared machine at a load average of 17 to 80, where the unit testbenches took 79 minutes of wall time and the three planted faults of the receive unit 855 s (206 s of CPU time, with 52% of their compiles served by ccache). A whole CI run and the top-level list were not timed on that tree.
+- `.ci/run` misses its 15-minute aim. On a clean clone with an empty HOME of this tree it passed in 1,471 s of wall time (24.5 minutes) on the 8-core machine at a load average of about 10: lint and the tests took 793 s and the 32 planted faults 678 s, with elaboration beside them, and the run used 135 minutes of CPU time in all, so even a fully busy 8-core machine would need about 17 minutes.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
