@@ -116,11 +116,8 @@ a pending reset. The liveness property requires that the pipeline can always dra
 Runs
 ----
 
-Measured with ``model/run.sh``, one thread per configuration, on a shared and busy
-machine. The two pipeline configurations with a sweep visit as one operation were run by
-the same commands on a machine with a load average of about 26 on 8 cores, which
-stretched the pipeline run. It explores fewer states than the earlier model with four
-kinds of operation, which took 201 seconds.
+Measured with ``make model``, one thread per configuration and all eight side by side, on
+an otherwise idle 8-core machine (256 s of wall time in all).
 
 .. list-table::
    :header-rows: 1
@@ -132,35 +129,35 @@ kinds of operation, which took 201 seconds.
      - Outcome
    * - protocol_vector
      - 3,974,360
-     - 192
+     - 166
      - no error, liveness holds
    * - protocol_match
      - 6,988
-     - 0.9
+     - 0.2
      - no error, liveness holds
    * - protocol_naive_commit
      - 851
-     - 0.05
+     - 0.01
      - counterexample (expected)
    * - protocol_late_copy
      - 904,174
-     - 36
+     - 25
      - counterexample (expected)
    * - pipeline
      - 946,269
-     - 938
+     - 251
      - no error, liveness holds
    * - pipeline_no_forward
-     - 1,589
+     - 1,311
      - 0.03
      - counterexample (expected)
    * - pipeline_forward_over_reset
-     - 1,641
+     - 1,351
      - 0.03
      - counterexample (expected)
    * - pipeline_sweep_no_write
      - 1,878
-     - 1
+     - 0.2
      - counterexample (expected)
 
 Counterexamples and directed tests
