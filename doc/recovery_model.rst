@@ -165,7 +165,7 @@ Counterexamples and directed tests
 
 Each counterexample is a directed test of the recovery unit testbench
 (``dv/unit/frer``), where an operation can be placed in a given cycle. The protocol case
-is also planned at the top level as rcvy_commit_in_flight.
+is also run at the top level as rcvy_commit_in_flight.
 
 .. list-table::
    :header-rows: 1
