@@ -699,19 +699,25 @@ package ct_pkg;
   localparam int unsigned WIRE_MIN_BYTES = 60;
 
   // a fifth is taken as a multiply by 52429 / 2^18, which is exact below 2^18
-  function automatic logic [WIRE_NS_W-1:0] wire_ns(input len_t length, input speed_e speed);
+  // wire time without the minimum frame size, also for the rest of a frame in progress
+  function automatic logic [WIRE_NS_W-1:0] wire_ns_unpadded(input len_t length,
+                                                            input speed_e speed);
     logic [LEN_W:0] bytes;
     logic [17:0] scaled;
     logic [34:0] product;
-    bytes = (length < len_t'(WIRE_MIN_BYTES)) ? (LEN_W + 1)'(WIRE_MIN_BYTES) : (LEN_W + 1)'(length);
-    bytes = bytes + (LEN_W + 1)'(WIRE_OVERHEAD_BYTES);
-    scaled = (speed == SPEED_10G) ? (18'(bytes) << 2) + 18'd4 : (18'(bytes) << 4) + 18'd4;
+    bytes   = (LEN_W + 1)'(length) + (LEN_W + 1)'(WIRE_OVERHEAD_BYTES);
+    scaled  = (speed == SPEED_10G) ? (18'(bytes) << 2) + 18'd4 : (18'(bytes) << 4) + 18'd4;
     product = 35'(scaled) * 35'd52429;
     case (speed)
       SPEED_1G: return WIRE_NS_W'(bytes) << 3;
       SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
       default: return WIRE_NS_W'(product >> 18);
     endcase
+  endfunction
+
+  function automatic logic [WIRE_NS_W-1:0] wire_ns(input len_t length, input speed_e speed);
+    return wire_ns_unpadded((length < len_t'(WIRE_MIN_BYTES)) ? len_t'(WIRE_MIN_BYTES) : length,
+                            speed);
   endfunction
 
   function automatic gate_state_t gate_state_at(input gate_view_t view, input time_t at);

@@ -103,21 +103,6 @@ module ct_tx_ctx
     return frame_cells_t'((SUM_W'(length) + SUM_W'(CELL_BYTES - 1)) >> CELL_SHIFT);
   endfunction
 
-  // wire_ns without the minimum frame size, for the rest of a frame already started
-  function automatic logic [WIRE_NS_W-1:0] rest_ns(input len_t length, input speed_e speed);
-    logic [LEN_W:0] bytes;
-    logic [17:0] scaled;
-    logic [34:0] product;
-    bytes   = (LEN_W + 1)'(length) + (LEN_W + 1)'(WIRE_OVERHEAD_BYTES);
-    scaled  = (speed == SPEED_10G) ? (18'(bytes) << 2) + 18'd4 : (18'(bytes) << 4) + 18'd4;
-    product = 35'(scaled) * 35'd52429;
-    case (speed)
-      SPEED_1G: return WIRE_NS_W'(bytes) << 3;
-      SPEED_100M: return (WIRE_NS_W'(bytes) << 6) + (WIRE_NS_W'(bytes) << 4);
-      default: return WIRE_NS_W'(product >> 18);
-    endcase
-  endfunction
-
   assign count = wr_ptr_q - rd_ptr_q;
   assign head = entry_q[rd_ptr_q[0]];
   // an idle reader starts on a response in the cycle it arrives
@@ -290,7 +275,7 @@ module ct_tx_ctx
       if (count == '0) begin
         rest_q <= '0;
       end else if (started_q) begin
-        rest_q <= rest_ns(head_left, speed_i);
+        rest_q <= wire_ns_unpadded(head_left, speed_i);
       end else begin
         rest_q <= wire_ns(head.rsp.egress_len, speed_i) + WIRE_NS_W'(EGRESS_LEAD_NS);
       end
