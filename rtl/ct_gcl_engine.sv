@@ -24,7 +24,7 @@ module ct_gcl_engine
     output logic                    rd_en_o,
     output logic                    rd_bank_o,
     output logic       [GCL_AW-1:0] rd_addr_o,
-    input  gcl_entry_t              rd_data_i,
+    input  gcl_word_t               rd_data_i,
 
     output logic [NUM_TC-1:0]            gate_o,
     output logic [NUM_TC-1:0][TTC_W-1:0] ttc_o,
@@ -239,7 +239,7 @@ module ct_gcl_engine
   assign ext_eff = active ? off_t'(ext_q) : '0;
   assign last_entry = !active || (GCL_LEN_W'(idx_q) == len_q - GCL_LEN_W'(1))
       || (len_q > GCL_LEN_W'(GCL_DEPTH) && idx_q == '1);
-  assign entry = active ? rd_data_i : '{op: GCL_SET_GATES, gates: '1, interval: 32'h8000_0000};
+  assign entry = active ? rd_data_i.entry : '{op: GCL_SET_GATES, gates: '1, interval: 32'h8000_0000};
   assign eff_from_cycle = eff_rem_q - (gen_rem_q - rem_t'(off_q));
   assign eff_diff = eff_rem_q - gen_rem_q;
 
@@ -667,7 +667,7 @@ module ct_gcl_engine
       .len_i    (len_d),
       .rd_en_o  (phase_rd_en),
       .rd_addr_o(phase_rd_addr),
-      .rd_data_i(rd_data_i),
+      .rd_data_i(rd_data_i.entry),
       .busy_o   (phase_busy),
       .ready_o  (phase_ready),
       .index_o  (phase_index),

@@ -18,13 +18,14 @@ module ct_gcl_tables
     input  logic       [NUM_PORTS-1:0]             rd_en_i,
     input  logic       [NUM_PORTS-1:0]             rd_bank_i,
     input  logic       [NUM_PORTS-1:0][GCL_AW-1:0] rd_addr_i,
-    output gcl_entry_t [NUM_PORTS-1:0]             rd_data_o,
+    output gcl_word_t  [NUM_PORTS-1:0]             rd_data_o,
 
     output logic [NUM_PORTS-1:0] written_o,
     output logic                 init_done_o
 );
 
   localparam int unsigned ENTRY_W = $bits(gcl_entry_t);
+  localparam int unsigned WORD_W = $bits(gcl_word_t);
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_ENTRIES = NUM_PORTS * GCL_DEPTH;
   localparam int unsigned COPY_W = GCL_AW + 1;
@@ -61,8 +62,8 @@ module ct_gcl_tables
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_en;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_we;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][GCL_AW-1:0] ram_addr;
-  gcl_entry_t [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_wdata;
-  gcl_entry_t [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_rdata;
+  gcl_word_t [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_wdata;
+  gcl_word_t [NUM_PORTS-1:0][NUM_BANKS-1:0] ram_rdata;
   logic [NUM_PORTS-1:0] rd_bank_q;
   port_t cmd_port_q;
   logic cmd_bank_q;
@@ -112,7 +113,7 @@ module ct_gcl_tables
       ram_en[cmd_port][cmd_bank]    = 1'b1;
       ram_we[cmd_port][cmd_bank]    = (cmd_q.op == TOP_WRITE);
       ram_addr[cmd_port][cmd_bank]  = cmd_q.index[GCL_AW-1:0];
-      ram_wdata[cmd_port][cmd_bank] = gcl_entry_t'(cmd_q.data[ENTRY_W-1:0]);
+      ram_wdata[cmd_port][cmd_bank] = '{run: '0, entry: gcl_entry_t'(cmd_q.data[ENTRY_W-1:0])};
     end
   end
 
@@ -120,7 +121,7 @@ module ct_gcl_tables
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       ct_ram_sp #(
           .DEPTH(GCL_DEPTH),
-          .WIDTH(ENTRY_W)
+          .WIDTH(WORD_W)
       ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
@@ -230,7 +231,7 @@ module ct_gcl_tables
           rsp_o.data   <= cmd_q.data;
           if (cmd_read_q) begin
             rsp_o.data <= '0;
-            rsp_o.data[ENTRY_W-1:0] <= ram_rdata[cmd_port_q][cmd_bank_q];
+            rsp_o.data[ENTRY_W-1:0] <= ram_rdata[cmd_port_q][cmd_bank_q].entry;
             rsp_o.data[TBL_DATA_W-1] <= 1'b1;
           end
           state_q <= ST_IDLE;

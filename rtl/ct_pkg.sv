@@ -332,6 +332,16 @@ package ct_pkg;
     logic [31:0]       interval;
   } gcl_entry_t;
 
+  // An entry is stored with the open run that follows it for each class, found by the list
+  // check at ARM, so the close of a class beyond the engine's window needs no search.
+  localparam int unsigned GCL_RUN_W = 18;
+  typedef logic [GCL_RUN_W-1:0] gcl_run_t;
+
+  typedef struct packed {
+    gcl_run_t [NUM_TC-1:0] run;
+    gcl_entry_t            entry;
+  } gcl_word_t;
+
   // list and hold registers of a port, banked like port_cfg_t
   typedef struct packed {
     logic [GCL_LEN_W-1:0]  gcl_len;

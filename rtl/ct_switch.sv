@@ -67,7 +67,7 @@ module ct_switch
   logic [NUM_PORTS-1:0] gcl_rd_en;
   logic [NUM_PORTS-1:0] gcl_rd_bank;
   logic [NUM_PORTS-1:0][GCL_AW-1:0] gcl_rd_addr;
-  gcl_entry_t [NUM_PORTS-1:0] gcl_rd_data;
+  gcl_word_t [NUM_PORTS-1:0] gcl_rd_data;
   logic gcl_init_done;
   logic sync_req;
   logic [1:0] ver_busy;

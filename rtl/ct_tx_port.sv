@@ -26,7 +26,7 @@ module ct_tx_port
     output logic                    gcl_rd_en_o,
     output logic                    gcl_rd_bank_o,
     output logic       [GCL_AW-1:0] gcl_rd_addr_o,
-    input  gcl_entry_t              gcl_rd_data_i,
+    input  gcl_word_t               gcl_rd_data_i,
 
     input cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg_i,
     input logic     [     NUM_TC-1:0] backlog_i,
