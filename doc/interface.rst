@@ -1114,11 +1114,20 @@ hold state 0 for set-gate-states.
 A port whose running list has length 0 or cycle time 0 has every gate open and hold state
 0 at all times. This is the state after reset, because every list register resets to 0.
 
-Every segment must last at least 128 ns. A list with shorter segments is not supported:
-its gate states and ``hold_o`` can change late. The held segment of a time step and the
-part of a resumed list from ``R`` to its next boundary (see `Time steps`_) are exempt and
-can be shorter. The part from ``R`` is shown on time when the resume is exact, and a held
-segment that ends at ``T`` ends on time when ``T`` is at least 16 cycles after the step.
+Two rules apply to the segments of a nominal cycle of a list, one that lasts ``C``:
+
+* Every segment must last at least 128 ns. This includes a segment cut at the cycle end,
+  so a list whose cycle time is below 128 ns always breaks the rule.
+* The engine reads the entries in order up to the first one whose segment reaches the
+  cycle end. Of these, at most 12 in a row may form no segment, counted across the cycle
+  wrap.
+
+A list that breaks either rule is refused at the commit (see `Commit`_). Some segments are
+made shorter by the timeline itself and are exempt: the segment cut at a commit's effective
+time (see `Commit of a list`_), and the held segment of a time step and the part of a
+resumed list from ``R`` to its next boundary (see `Time steps`_). The part from ``R`` is
+shown on time when the resume is exact, and a held segment that ends at ``T`` ends on time
+when ``T`` is at least 16 cycles after the step.
 
 Gates and hold at the port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1166,9 +1175,10 @@ at time ``x``, ``hold_o`` in cycle ``m`` is
 
 ``hold_o`` therefore rises ``A_h`` before a set-and-hold segment and falls ``A_r`` before
 the set-and-release segment that ends it, as long as the hold lasts longer than
-``|A_h - A_r|``. When ``t + A_h`` or ``t + A_r`` lies beyond the window of four segments
-(see `Guard band`_), the hold state of the fourth segment is used. The hold request does not
-stop ``tx_p`` in the block, and the MAC merge sublayer acts on it.
+``|A_h - A_r|``. The rule holds exactly for every advance of 0 to 640 ns, whatever the
+number of segments between ``t`` and the advanced time. A commit with a larger admin
+PORT_HOLD_ADV or PORT_REL_ADV on any port is refused (see `Commit`_). The hold request
+does not stop ``tx_p`` in the block, and the MAC merge sublayer acts on it.
 
 Guard band
 ~~~~~~~~~~
@@ -1182,40 +1192,51 @@ minimum frame size, FCS, preamble and start delimiter and the inter-frame gap::
 so ``W`` is ``ceil(0.8 * bytes)`` at 10G, ``ceil(3.2 * bytes)`` at 2.5G, ``8 * bytes`` at
 1G and ``80 * bytes`` at 100M.
 
-The close time ``E(c)`` seen from time ``t`` is found on a window of four segments: the
-segment that covers ``t`` and the next three segments of the timeline. These follow the cycle
-wrap and, while a commit is pending, the new list after the effective time (see
-`Commit of a list`_). If gate ``c`` is closed in the segment that covers ``t``, the class
-does not pass. Otherwise ``E(c)`` is the end of the last segment of the unbroken run of
-segments, starting with the one that covers ``t``, in which gate ``c`` is open. When gate
-``c`` is open in all four segments, ``E(c)`` is the end of the fourth one. This is
-conservative: with segments shorter than a quarter of the longest frame's wire time, a long
-frame of a class that is open across many short segments can be refused although it would
-fit before the real close. A segment boundary where a class stays open is never a close,
-so a frame can run across it.
+The close time ``E(c)`` seen from time ``t`` is the end of the unbroken run of time from
+``t`` on in which gate ``c`` is open, on the timeline as it runs. The run can span any
+number of segments. It continues across the cycle wrap and, while a commit that writes the
+port's list is pending, through the effective time into the new list (see
+`Commit of a list`_), with the cycle cut or stretched and the cycle-time extension applied
+as they run. If gate ``c`` is closed in the segment that covers ``t``, the class does not
+pass. A segment boundary where a class stays open is never a close, so a frame can run
+across it. A class that is open in every segment of a running list has no close while no
+commit that writes the port's list is pending, and it passes the check with any frame.
+
+``E(c) - t`` saturates at 262,143 ns. This is more than ``W + 16`` of the longest copy (a
+frame of 2,048 bytes with a tag and an R-TAG inserted) at every PORT_SPEED, so the
+saturation never changes a decision.
+
+A close is never reported later than the timeline gives. It can be reported earlier in
+these intervals:
+
+* While the window is rebuilt after a time step (see `Time steps`_) or a CANCEL, and while
+  the engine joins a new list (see `Commit of a list`_).
+* For at most 16 cycles after the engine builds a segment or takes an event (a commit's
+  effective time becoming known, a join, a cancel or a step), while it computes the open
+  runs that follow. A start checked in a segment that the engine built at least 64 cycles
+  earlier is never delayed by this.
 
 Longest window
 ^^^^^^^^^^^^^^
 
-The longest window ``L(c)`` of class ``c`` is the longest close time that the window of
-four segments can report for the class, measured from the start of the open run. Let
-``d(0)`` to ``d(n - 1)`` be the durations of the ``n`` segments of one cycle of the list in
-force, in order, with indices taken modulo ``n`` so that a run continues across the cycle
-wrap (with fewer than four segments a segment can count more than once)::
+The longest window ``L(c)`` of class ``c`` is the longest unbroken run of time in which
+gate ``c`` is open in one cycle of the list in force. The run can span any number of
+segments, and a run that reaches the cycle end continues into the run at the start of the
+cycle, so that the two count as one. ``L(c)`` is 0 when no segment opens gate ``c``. A
+class that is open in every segment of the list has no longest window, and none of its
+frames is discarded by this rule. ``L(c)`` saturates at the same value as ``E(c) - t``
+(see `Guard band`_), so the saturation never discards a frame.
 
-    L(c) = max of d(i) + d(i + 1) + ... + d(i + k - 1)
-           over 0 <= i < n and 1 <= k <= 4 such that gate c is open in all k segments
-
-``L(c)`` is 0 when no segment opens gate ``c``. A frame of class ``c`` never fits when
-``L(c)`` is not 0 and ``W + 16 > L(c)``, with ``W`` its wire time at the operational
-PORT_SPEED. The close seen by the start check is at most the length of the open run in
-which the check is made, so such a frame cannot start in any window of the list. The check
-reads the block time of the cycle before, so a frame that misses ``L(c)`` by less than one
-cycle's advance of the block time (4 ns) could start at a check that falls exactly on an
-opening, and it is discarded all the same. A class that no segment opens keeps its frames,
-because none of them could be sent in place of the others, and they wait for a later list.
-A port whose list has length 0 or cycle time 0 opens every gate all the time, so nothing is
-discarded by this rule there, and this is the state after reset.
+A frame of class ``c`` never fits when ``L(c)`` is not 0 and ``W + 16 > L(c)``, with ``W``
+its wire time at the operational PORT_SPEED. The close seen by the start check is at most
+the length of the open run in which the check is made, so such a frame cannot start in any
+window of the list. The check reads the block time of the cycle before, so a frame that
+misses ``L(c)`` by less than one cycle's advance of the block time (4 ns) could start at a
+check that falls exactly on an opening, and it is discarded all the same. A class that no
+segment opens keeps its frames, because none of them could be sent in place of the others,
+and they wait for a later list. A port whose list has length 0 or cycle time 0 opens every
+gate all the time, so nothing is discarded by this rule there, and this is the state after
+reset.
 
 ``L(c)`` is computed once for each list that a commit brings into force, by a walk of the
 segments that the list engine builds for one whole cycle of the list, from the first
@@ -1239,7 +1260,9 @@ A port's list is written in a staging when TBL_GCL WRITE reaches any entry of th
 when the admin PORT_GCL_LEN, PORT_CYCLE_TIME or PORT_CYCLE_EXT of the port is written. The
 written flags are cleared when the sync of the next commit starts. A commit restarts only
 the written lists. An unwritten list keeps running across the flip with its own entries,
-cycle start and remaining time, as if no commit had taken place.
+cycle start and remaining time, as if no commit had taken place. The written lists are
+checked when the commit is armed, and a list that breaks a rule of `Timeline`_ refuses
+the commit (see `Commit`_).
 
 For a written list, let ``T`` be the effective time. The new list (the admin entries and
 registers) starts its first cycle at ``T``, so ``P = T``. The old list runs up to ``T``,
@@ -1252,20 +1275,23 @@ and its cycle in which ``T`` falls is ended there:
   ``T`` falls inside it, and otherwise ends normally.
 
 The decision for a cycle is taken when the cycle's first segment enters the engine's
-window, which holds the segment in force and up to five following segments. That is within
-4 cycles after the end of the segment six places before the cycle start. The effective
+window, which holds the segment in force and up to seven following segments. That is within
+4 cycles after the end of the segment eight places before the cycle start. The effective
 time is known 4 cycles after COMMIT_STATUS shows the commit armed with COMMIT_EFF final
-(see `Commit`_). A commit whose effective time is known at least one old cycle plus six
-segments before it is therefore always stretched or cut by the first rule.
+(see `Commit`_), or, on a port whose list is checked, when its check ends if that is
+later. A commit whose effective time is known at least one old cycle plus eight segments
+before it is therefore always stretched or cut by the first rule.
 
 The segments of the new list follow ``T`` on the timeline, so the guard band treats ``T`` as
 a close for every class that the new list's first segment does not open, and a class open
 on both sides of ``T`` is not closed there. While the engine joins the new list, which takes
 up to 40 cycles after the effective time becomes known, ``T`` can count as a close for every
-class. At ``T`` the hold state is that of the new list's first segment, and the advanced
-edges of ``hold_o`` are taken on the joined timeline. An edge whose advanced time falls
-before the join can come late, but no later than the join. A new list with length 0 or cycle
-time 0 opens every gate with hold state 0 from ``T``.
+class. On a port whose list is checked the join therefore ends at most 840 cycles after
+the ARM decision, unless a time step falls in that time. At ``T`` the hold state is that of
+the new list's first segment, and the advanced edges of ``hold_o`` are taken on the joined
+timeline. An edge whose advanced time falls before the join can come late, but no later
+than the join. A new list with length 0 or cycle time 0 opens every gate with hold state 0
+from ``T``.
 
 A CANCEL of an armed commit (see `Commit`_) leaves every written list on its old list, in
 its old phase: its boundaries stay at ``P + n * C`` and no gate closes for the cancel. What
@@ -1294,6 +1320,11 @@ of the COMMIT_CTRL write that cancels:
   `Time steps`_), with ``Tc`` in place of ``Ts`` and ``Tc + 1,536`` in place of ``R``. The
   resume is exact while the block time advances by at most 4.5 ns a cycle on average after
   the CANCEL.
+
+A commit refused by the list check acts on the lists as a CANCEL in the cycle in which
+COMMIT_STATUS shows the refusal. A checked list has not joined by then and runs on
+unchanged. A written list that was not checked, because its new length or cycle time is
+0, can already have joined and returns to its old list by the rules above.
 
 A CANCEL while a list is held after a time step lets the list resume with the old list at
 the ``R`` of the step, also when a pending commit with ``T`` inside the hold has already
@@ -1362,9 +1393,9 @@ effective time is known (see `Commit of a list`_). A written list then behaves a
 * If ``T`` is after ``Ts`` and before ``R``, the held state ends at ``T`` and the new list
   starts its first cycle at ``T``, with ``P = T``.
 * If the step takes the block time to or past ``T``, the commit flips in the cycle of the
-  step, or in the first cycle in which COMMIT_EFF is final if that is later (see
-  `Commit`_). The new list resumes at ``R`` with ``P = T``, or at ``Tf + 4,096`` ns for a
-  later flip, where ``Tf`` is the block time of the flip.
+  step, or in the first cycle in which COMMIT_EFF is final and the list check has ended if
+  that is later (see `Commit`_). The new list resumes at ``R`` with ``P = T``, or at
+  ``Tf + 4,096`` ns for a later flip, where ``Tf`` is the block time of the flip.
 
 When ``T`` is less than 16 cycles after the step, the commit can flip before the engine has
 seen the step's effect on it. The written list is then held until ``Tf + 4,096`` ns, where
@@ -1602,7 +1633,9 @@ PORT_CYCLE_EXT belong to the port's list and act when the list starts, see
      - COMMIT_STATUS
      - RO
      - 0
-     - bit 0 armed, bit 1 syncing, bit 2 last commit done, bit 3 last arm error
+     - bit 0 armed, bit 1 syncing, bit 2 last commit done, bit 3 last arm error, bit 4
+       last arm refused by the list check or the advance bound, bits 15:8 refused ports
+       (bit ``8 + p`` for port ``p``)
    * - 0x0054
      - COMMIT_EFF_LO
      - RO
@@ -1713,12 +1746,12 @@ Each port ``p`` has an admin block at ``0x1000 + 0x100 p`` and its operational c
      - PORT_HOLD_ADV
      - RW
      - 0
-     - bits 11:0 hold advance in ns
+     - bits 11:0 hold advance in ns, bounded at a commit (see `Commit`_)
    * - 0x28
      - PORT_REL_ADV
      - RW
      - 0
-     - bits 11:0 release advance in ns
+     - bits 11:0 release advance in ns, bounded at a commit (see `Commit`_)
    * - 0x2C
      - PORT_CBS_CTRL
      - RW
@@ -2356,7 +2389,9 @@ TBL_GCL holds the gate control lists of the eight ports, 256 entries each, in an
 an operational bank. After reset every entry is zero in both banks. READ takes the view
 from TBL_CMD, and WRITE goes to the admin bank. An index above 2047 ends with
 TST_BAD_INDEX. Only the first PORT_GCL_LEN entries of a port are used, see
-`Scheduled traffic`_.
+`Scheduled traffic`_. A READ of a port's entries in the admin view while the port's list is
+under the check of an ARM (see `Commit`_) waits, with the busy flag set, until the check
+ends.
 
 .. list-table:: ``gcl_entry_t`` (42 bits)
    :header-rows: 1
@@ -2526,19 +2561,39 @@ waits armed and the same decision is made in the cycle after the command ends, w
 
 * If COMMIT_TIME, an unsigned block time, is at or after ``now + 4000``, the effective
   time is COMMIT_TIME.
-* Else, if COMMIT_CYCLE is zero, the arm fails. The commit is not armed, and COMMIT_STATUS
-  bit 3 and IRQ_STATUS bit 1 are set.
+* Else, if COMMIT_CYCLE is zero, the arm fails.
 * Else the effective time is the first ``COMMIT_TIME + N * COMMIT_CYCLE`` at or after
   ``now + 4000``.
 
-An accepted ARM write clears COMMIT_STATUS bits 2 and 3. The first two outcomes are
-visible to a read that directly follows the ARM write. In the third case the effective
-time is computed one bit a cycle and is in COMMIT_EFF_LO and COMMIT_EFF_HI 67 cycles
-after the ARM write, with COMMIT_STATUS bit 0 set meanwhile. Every outcome is visible
-within 100 cycles of the ARM write (later if a table command was busy). COMMIT_STATUS bit
-0 stays set until the flip, and COMMIT_EFF keeps its value after it. A write with both
-ARM and CANCEL set arms the commit when none is armed, and ends with ``pslverr_o`` when
-one is armed or syncing.
+The arm also fails, whatever the effective time, when the admin PORT_HOLD_ADV or
+PORT_REL_ADV of any port is above 640. A failed arm leaves the commit not armed and sets
+COMMIT_STATUS bit 3 and IRQ_STATUS bit 1. A failure for the advances also sets
+COMMIT_STATUS bit 4, and bits 15:8 show the ports whose PORT_HOLD_ADV or PORT_REL_ADV is
+above 640.
+
+An accepted ARM write clears COMMIT_STATUS bits 2, 3 and 4 and bits 15:8. A failed arm,
+and an effective time taken from COMMIT_TIME, are visible to a read that directly follows
+the ARM write. In the third case the effective time is computed one bit a cycle and is in
+COMMIT_EFF_LO and COMMIT_EFF_HI 67 cycles after the ARM write, with COMMIT_STATUS bit 0 set
+meanwhile. Every outcome of the decision is visible within 100 cycles of the ARM write
+(later if a table command was busy). COMMIT_STATUS bit 0 stays set until the flip, and
+COMMIT_EFF keeps its value after it. A write with both ARM and CANCEL set arms the commit
+when none is armed, and ends with ``pslverr_o`` when one is armed or syncing.
+
+An accepted ARM starts the list check in the cycle of its decision, alongside the
+computation of a past effective time. The admin list of every port whose list is written
+(see `Commit of a list`_) and whose admin PORT_GCL_LEN and PORT_CYCLE_TIME are both 1 or
+more is checked against the rules of `Timeline`_, all ports at once. The check ends, and a
+refusal shows in COMMIT_STATUS, within 800 cycles of the ARM decision. When a list breaks a
+rule, the commit is refused. It is disarmed as by a CANCEL, COMMIT_STATUS bits 3 and 4 and
+IRQ_STATUS bit 1 are set, and COMMIT_STATUS bits 15:8 show the ports whose lists were
+refused. A CANCEL during the check stops it and disarms the commit without setting these
+bits.
+
+The check ends before the effective time while the block time advances by at most 5 ns a
+cycle on average after the ARM decision. When the block time reaches the effective time
+first, for example after a forward step, the flip waits for the end of the check, as it
+waits for the computation of a past effective time.
 
 Let ``k`` be the first cycle whose block time is at or after the effective time. At the
 end of cycle ``k`` the commit flips: every operational bank pointer of the tables and
@@ -2557,7 +2612,8 @@ sync ends, COMMIT_STATUS bit 2 and IRQ_STATUS bit 0 are set and the next commit 
 
 While a commit is armed or syncing, admin register writes end with ``pslverr_o``, table
 WRITE, INSERT, DELETE and FLUSH end with TST_LOCKED, and a second ARM ends with
-``pslverr_o``. READ and LOOKUP work in either view while the commit is armed. During the
+``pslverr_o``. READ and LOOKUP work in either view while the commit is armed, apart from
+the wait of a TBL_GCL READ for the list check (see `Gate control list table`_). During the
 sync a READ or LOOKUP is held with the busy flag set and runs when the sync ends.
 CANCEL while armed, before the flip, disarms the commit, and the admin views keep their
 staged contents. A CANCEL in the flip cycle ``k`` is too late, and the commit completes.
@@ -2566,8 +2622,8 @@ CANCEL at any other time has no effect.
 The sync also copies every operational gate control list into its admin bank. A time step
 does not change an armed commit's effective time. The flip happens in the
 first cycle whose block time is at or after it, so a forward step past the effective time
-flips at once (or when the computation ends, if the step came during it) and a backward
-step delays the flip.
+flips at once (or when the computation or the list check ends, if the step came during
+it) and a backward step delays the flip.
 
 Counters
 --------
@@ -2787,7 +2843,8 @@ Concurrent requests
        `Recovery and commits`_).
    * - TBL_GCL command against the list engines
      - The engines take the list RAMs first, and a command waits for a free cycle. A READ
-       of the operational view returns the entry as it is used.
+       of the operational view returns the entry as it is used. A READ of a list under
+       check waits for the check (see `Gate control list table`_).
    * - Commit flip against a frame held for its gate
      - A frame already chosen keeps its egress context, and its start is checked against
        the joined timeline, so it starts only in a window of the new list in which it fits,

@@ -188,6 +188,26 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        the frame ahead of it, is discarded from the context within 2 us of the end of the
        new list's walk. The class 4 copy blocked by the context starts only after the flip,
        and the short copies leave (DR-15)
+   * - gcl_guard_band_short_entries
+     - 1,518-byte frames on a 1G port through a class open in sixteen 2 us entries, while
+       another class opens in every other one: every frame is sent in the open run, none
+       is counted as DROP_OVERRUN, and every start is checked against the exact close
+   * - gcl_longest_window_runs
+     - classes open in runs of many short entries, across the cycle wrap and in every
+       entry: a frame is discarded exactly when it misses the longest run of its class,
+       and a class open in every entry discards nothing
+   * - gcl_guard_band_across_commit
+     - a class open from the end of the old list into the first entries of the new one,
+       with cut and stretched cycles: a long frame runs across the effective time when
+       it fits before the new list's first close, and waits when it does not
+   * - gcl_hold_short_segments
+     - hold and release advances up to 640 ns over lists of 128 ns segments, with
+       ``hold_o`` compared with the model in every cycle
+   * - gcl_commit_refused
+     - commits refused for a segment shorter than 128 ns, for 13 entries in a row without
+       a segment and for a hold advance above 640 ns: COMMIT_STATUS bits 3, 4 and 15:8 and
+       IRQ_STATUS bit 1, no flip, the old lists running in phase, and the next valid
+       commit accepted with the bits cleared
 
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
@@ -328,8 +348,10 @@ seeds.
        before and after the join and past the normal end of a stretched cycle
        (``cancel_join``), hold and release with advances, forward, backward and repeated
        time steps with the hold and the resume in phase (``step``), commits pending across
-       a step and short held segments (``step_commit``), and a cancel inside the hold of a
-       step (``step_cancel``)
+       a step and short held segments (``step_commit``), a cancel inside the hold of a
+       step (``step_cancel``), and lists of 128 ns segments with classes open in runs of 1
+       to 256 entries, whose close time is checked every cycle against an independent
+       computation
    * - tx
      - ``tb_gcl_tables``
      - TBL_GCL reads and writes in both banks, the clear after reset, the sync copy and
@@ -379,8 +401,8 @@ seeds.
    * - model
      - ``ct_model_sched_selftest``
      - the scheduling model against hand-computed timelines: segments, cut and stretched
-       cycles, the decision point, hold advances, the four-segment guard band, time
-       steps and the credit-based shaper
+       cycles, the decision point, hold advances, the guard band, time steps and the
+       credit-based shaper
 
 Invariants
 ----------
