@@ -1096,25 +1096,40 @@ An entry holds the gate states (bit ``c`` set opens class ``c``), an operation a
 interval in nanoseconds (see `Gate control list table`_). A running list with length ``N``
 of 1 or more and cycle time ``C`` of 1 or more repeats cycles. The first cycle starts at
 the list's start time ``P`` and cycle ``n`` normally starts at ``P + n * C`` and lasts
-``C``. Within a cycle that starts at ``S`` and lasts ``L``, the entries are laid out in
-index order, each starting where the previous one ended. They form the list's segments:
+``C``. In such a nominal cycle, which starts at ``S``, the entries are laid out in index
+order, each starting where the previous one ended. They form the list's segments:
 
-* entry ``i`` below ``N - 1`` covers ``[S + o(i), S + min(o(i) + interval(i), L))``, where
-  ``o(i)`` is the sum of the intervals of entries 0 to ``i - 1``, and forms no segment when
-  that range is empty (an interval of 0, or an entry that starts at or after the cycle end);
-* entry ``N - 1`` covers ``[S + o(N - 1), S + L)``, so it is cut at the cycle end or
-  stretched to it, and forms no segment when ``o(N - 1)`` is at or after ``L``.
+* entry ``i`` below ``N - 1`` covers ``[S + o(i), S + min(o(i) + interval(i), C))``, where
+  ``o(i)`` is the sum of the intervals of entries 0 to ``i - 1``;
+* entry ``N - 1`` covers ``[S + o(N - 1), S + C)``, so it is cut at the cycle end or
+  stretched to it.
+
+An entry whose range is empty, because its interval is 0 or it starts at or after
+``S + C``, forms no segment. The last segment of a nominal cycle therefore ends at
+``S + C``. A cycle that a commit ends at its effective time ``T`` (see
+`Commit of a list`_) differs from the nominal cycle only at its end. A cut cycle, which
+ends before ``S + C``, has the segments that start before ``T``, the last of them cut at
+``T``. In a stretched cycle, which ends after ``S + C``, the last segment of the nominal
+cycle lasts until ``T`` and no later entry is laid out. This is the cycle-time extension of
+IEEE 802.1Q-2022, 8.6.9, which extends the last entry of a cycle. An entry that starts at
+or after ``S + C`` thus never forms a segment, in any cycle. For example, with ``C`` of
+10,000 ns and four entries of 4,000 ns, entry 2 covers ``[S + 8,000, S + 10,000)`` and
+entry 3 forms no segment. If the cycle is stretched to ``T = S + 13,000``, entry 2 lasts
+until ``T``.
 
 The state of the list at time ``t`` is that of the segment that covers ``t``. It consists
 of the eight gate states and a hold state. The hold state of a segment is 1 after
 set-and-hold-MAC, 0 after set-and-release-MAC, and that of the previous segment after
 set-gate-states. The first segment of a list that starts at a commit or a restart takes
-hold state 0 for set-gate-states.
+hold state 0 for set-gate-states. An entry that forms no segment changes no state, the
+hold state included.
 
 A port whose running list has length 0 or cycle time 0 has every gate open and hold state
 0 at all times. This is the state after reset, because every list register resets to 0.
 
-Two rules apply to the segments of a nominal cycle of a list, one that lasts ``C``:
+Two rules apply to the segments of a nominal cycle of a list. A cut or stretched cycle
+lays out no entry that the nominal cycle does not, so the rules need only the nominal
+cycle:
 
 * Every segment must last at least 128 ns. This includes a segment cut at the cycle end,
   so a list whose cycle time is below 128 ns always breaks the rule.
@@ -1124,10 +1139,12 @@ Two rules apply to the segments of a nominal cycle of a list, one that lasts ``C
 
 A list that breaks either rule is refused at the commit (see `Commit`_). Some segments are
 made shorter by the timeline itself and are exempt: the segment cut at a commit's effective
-time (see `Commit of a list`_), and the held segment of a time step and the part of a
-resumed list from ``R`` to its next boundary (see `Time steps`_). The part from ``R`` is
-shown on time when the resume is exact, and a held segment that ends at ``T`` ends on time
-when ``T`` is at least 16 cycles after the step.
+time, the held segments of a CANCEL at or after ``S + C`` in a stretched cycle and of a
+flip that finds its list not joined (see `Commit of a list`_), and the held segment of a
+time step and the part of a resumed list from ``R`` to its next boundary (see
+`Time steps`_). The part from ``R`` is shown on time
+when the resume is exact, and a held segment that ends at ``T`` ends on time when ``T`` is
+at least 16 clock cycles after the step.
 
 Gates and hold at the port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1136,9 +1153,11 @@ The gate and guard band check is applied when the first beat of a frame becomes 
 ``tx_e`` or ``tx_p``. Let ``t = now(m - 2)`` for a first beat that becomes valid in cycle
 ``m``. The first beat of a frame of class ``c`` can become valid in cycle ``m`` only if
 
-* gate ``c`` is open at ``t``, and
+* gate ``c`` is open at ``t``,
 * ``W + 16 <= E(c) - now(m - 3)``, where ``W`` is the frame's wire time (see `Guard band`_)
-  and ``E(c)`` is the close time of class ``c`` as seen from ``t``.
+  and ``E(c)`` is the close time of class ``c`` as seen from ``t``, and
+* ``W + 16 <= L(c)`` when the longest window ``L(c)`` of the list in force applies (see
+  `Longest window`_).
 
 A frame that is ready in its egress context, on a stream whose previous frame has ended,
 starts in the first cycle ``m`` that passes this check. The 16 ns cover the cycles from the
@@ -1149,13 +1168,14 @@ after the first cycle whose block time is at or after its gate's opening time.
 Frames are chosen for the egress contexts ahead of their gates, so the first cells of a
 chosen frame are read while its gate is still closed, and the first beat is held in the
 context until the check above passes. The scheduler checks gate ``c`` at the look-ahead time
-``now + 256`` ns (the egress lead) and the guard band as ``W + 16 <= E(c) - B``, with
-``E(c)`` seen from the look-ahead time and ``B`` the latest of ``now + 252`` ns, 1 ns before
-the opening of gate ``c`` when it opens after that, and the time at which the frames already
-held on the class's stream end at line rate. A context takes no new frame while the frame
-it holds waits for its gate. A frame that no longer fits when its stream becomes free,
-because the MAC took the previous frame slower than the line rate, waits in its context for
-the next window of its class in which it fits.
+``now + 256`` ns (the egress lead), the guard band as ``W + 16 <= E(c) - B`` and the
+longest window as the start check does. ``E(c)`` is seen from the look-ahead time, and
+``B`` is the latest of ``now + 252`` ns, 1 ns before the opening of gate ``c`` when it
+opens after that, and the time at which the frames already held on the class's stream end
+at line rate. A context takes no new frame while the frame it holds waits for its gate. A
+frame that no longer fits when its stream becomes free, because the MAC took the previous
+frame slower than the line rate, waits in its context for the next window of its class in
+which it fits.
 
 A frame held in an egress context that never fits a window of its class in the list in
 force (see `Longest window`_), for example one chosen before a commit that shortened the
@@ -1201,6 +1221,14 @@ as they run. If gate ``c`` is closed in the segment that covers ``t``, the class
 pass. A segment boundary where a class stays open is never a close, so a frame can run
 across it. A class that is open in every segment of a running list has no close while no
 commit that writes the port's list is pending, and it passes the check with any frame.
+For the guard band a commit is pending on a port from the cycle in which the port's
+effective time is known (see `Commit of a list`_), which on a port whose list is checked
+is after its check, until the flip.
+
+A start is judged against the timeline as it is known at the check. A close added later,
+when a commit's effective time becomes known or by a CANCEL, a refusal or a time step, can
+therefore fall inside a frame that has already started. The frame runs past it by at most
+its wire time.
 
 ``E(c) - t`` saturates at 262,143 ns. This is more than ``W + 16`` of the longest copy (a
 frame of 2,048 bytes with a tag and an R-TAG inserted) at every PORT_SPEED, so the
@@ -1209,12 +1237,14 @@ saturation never changes a decision.
 A close is never reported later than the timeline gives. It can be reported earlier in
 these intervals:
 
-* While the window is rebuilt after a time step (see `Time steps`_) or a CANCEL, and while
-  the engine joins a new list (see `Commit of a list`_).
+* While the window is rebuilt after a time step (see `Time steps`_), and while the engine
+  joins a new list (see `Commit of a list`_).
+* For at most 48 cycles after a CANCEL that comes before the block time reaches ``T``, or
+  ``S + C`` in a stretched cycle (see `Commit of a list`_).
 * For at most 16 cycles after the engine builds a segment or takes an event (a commit's
   effective time becoming known, a join, a cancel or a step), while it computes the open
   runs that follow. A start checked in a segment that the engine built at least 64 cycles
-  earlier is never delayed by this.
+  earlier and at least 16 cycles after the last of these events is never delayed by this.
 
 Longest window
 ^^^^^^^^^^^^^^
@@ -1222,36 +1252,44 @@ Longest window
 The longest window ``L(c)`` of class ``c`` is the longest unbroken run of time in which
 gate ``c`` is open in one cycle of the list in force. The run can span any number of
 segments, and a run that reaches the cycle end continues into the run at the start of the
-cycle, so that the two count as one. ``L(c)`` is 0 when no segment opens gate ``c``. A
-class that is open in every segment of the list has no longest window, and none of its
-frames is discarded by this rule. ``L(c)`` saturates at the same value as ``E(c) - t``
-(see `Guard band`_), so the saturation never discards a frame.
+cycle, so that the two count as one. ``L(c)`` is 0 when no segment opens gate ``c``.
+``L(c)`` saturates at the same value as ``E(c) - t`` (see `Guard band`_), so the
+saturation never holds back or discards a frame.
 
-A frame of class ``c`` never fits when ``L(c)`` is not 0 and ``W + 16 > L(c)``, with ``W``
-its wire time at the operational PORT_SPEED. The close seen by the start check is at most
-the length of the open run in which the check is made, so such a frame cannot start in any
-window of the list. The check reads the block time of the cycle before, so a frame that
-misses ``L(c)`` by less than one cycle's advance of the block time (4 ns) could start at a
-check that falls exactly on an opening, and it is discarded all the same. A class that no
-segment opens keeps its frames, because none of them could be sent in place of the others,
-and they wait for a later list. A port whose list has length 0 or cycle time 0 opens every
-gate all the time, so nothing is discarded by this rule there, and this is the state after
+``L(c)`` applies to the start check and the look-ahead (see `Gates and hold at the port`_)
+when the list in force has a finished walk (see below), ``L(c)`` is not 0 and gate ``c``
+is not open in every segment of the list. The close check compares with ``now(m - 3)``,
+the block time of the cycle before that of ``t``, so without the longest window check a
+frame that misses ``L(c)`` by less than ``now(m - 2) - now(m - 3)`` could pass a check
+made exactly at an opening. A frame of class ``c`` never fits when ``L(c)`` applies and
+``W + 16 > L(c)``, with ``W`` its wire time at the operational PORT_SPEED. Such a frame
+never starts, and it is discarded as given below, so a frame is discarded by this rule
+exactly when it can never start.
+
+A class that no segment opens keeps its frames, because none of them could be sent in
+place of the others, and they wait for a later list. No frame of a class that is open in
+every segment is discarded by this rule, and neither is any frame on a port whose list has
+length 0 or cycle time 0, which opens every gate all the time. This is the state after
 reset.
 
 ``L(c)`` is computed once for each list that a commit brings into force, by a walk of the
-segments that the list engine builds for one whole cycle of the list, from the first
-segment of a cycle to its last. The walk starts when the engine joins the new list ahead of
-the effective time, and the result comes into force at the flip. Until then the values of
-the list in force are used. A CANCEL drops the walk and leaves those values in force. A time
-step changes no value, because it resumes the same list in its own phase. A walk in
-progress at a step waits for the first segment of the next whole cycle, so the part of a
-cycle built by a resume is never measured. A list that has no finished walk at its flip is
-walked from its first whole cycle after the flip, and no frame is discarded by this rule
-until that walk has ended. A frame that never fits, at the head of its queue or in an
-egress context, is discarded within 2 us of the latest of these times: the end of the
-walk, the effective time, and the frame becoming the head of its queue. Discards at the
-head and from a context are described in `Queuing and admission`_ and `Gates and hold at
-the port`_.
+segments that the list engine builds for one whole cycle of the list. This is the first
+cycle whose first segment the engine builds after it joins the new list, ahead of the
+effective time. The walk ends when the engine builds the last segment of that cycle, which
+is before the block time reaches the start of that segment. The result comes into force at
+the flip, or at the end of the walk when that is later. Until the flip the values of the
+old list are used, and from the flip to a later end of the walk ``L(c)`` does not apply.
+A CANCEL drops the walk and leaves the old values in force. A time step changes no value,
+because it resumes the same list in its own phase. A walk in progress at a step measures
+instead the first cycle whose first segment the engine builds after the resume, so the
+part of a cycle built by a resume is never measured. A list that is not joined at its flip
+is walked on the first cycle whose first segment the engine builds after the flip, which
+comes after the resume that follows the flip (see `Commit of a list`_).
+
+A frame that never fits, at the head of its queue or in an egress context, is discarded
+within 2 us of the latest of these times: the end of the walk, the effective time, and the
+frame becoming the head of its queue. Discards at the head and from a context are
+described in `Queuing and admission`_ and `Gates and hold at the port`_.
 
 Commit of a list
 ~~~~~~~~~~~~~~~~
@@ -1270,17 +1308,19 @@ and its cycle in which ``T`` falls is ended there:
 
 * The old list decides at the start ``S`` of each of its cycles. If ``T`` is at or before
   ``S + C + X`` (``X`` is the old list's PORT_CYCLE_EXT), that cycle ends at ``T``. It is
-  stretched when ``T`` is after ``S + C`` and cut when ``T`` is before it.
+  stretched when ``T`` is after ``S + C`` and cut when ``T`` is before it, and its
+  segments are those of `Timeline`_.
 * A cycle whose decision was taken before the effective time was known is cut at ``T`` if
   ``T`` falls inside it, and otherwise ends normally.
 
 The decision for a cycle is taken when the cycle's first segment enters the engine's
 window, which holds the segment in force and up to seven following segments. That is within
-4 cycles after the end of the segment eight places before the cycle start. The effective
-time is known 4 cycles after COMMIT_STATUS shows the commit armed with COMMIT_EFF final
-(see `Commit`_), or, on a port whose list is checked, when its check ends if that is
-later. A commit whose effective time is known at least one old cycle plus eight segments
-before it is therefore always stretched or cut by the first rule.
+40 cycles after the end of the segment eight places before the cycle start, because the
+engine also reads the entries that form no segment. The effective time is known 4 cycles
+after COMMIT_STATUS shows the commit armed with COMMIT_EFF final (see `Commit`_), or, on a
+port whose list is checked, when its check ends if that is later. A commit whose effective
+time is known at least one old cycle plus eight segments before it is therefore always
+stretched or cut by the first rule.
 
 The segments of the new list follow ``T`` on the timeline, so the guard band treats ``T`` as
 a close for every class that the new list's first segment does not open, and a class open
@@ -1293,15 +1333,25 @@ timeline. An edge whose advanced time falls before the join can come late, but n
 than the join. A new list with length 0 or cycle time 0 opens every gate with hold state 0
 from ``T``.
 
+The check and the join end before ``T`` while the block time advances by at most 4.7 ns a
+cycle on average from the ``now`` of the ARM decision (see `Commit`_). When the block time
+reaches ``T`` first, for example after a forward step, the flip waits for the check, and
+until the flip a written list that has not joined shows its old list. A flip that finds
+the written list not joined, because the check ended late or the join had not ended,
+holds the state that the port shows in the flip cycle until ``Tf + 4,096`` ns, where
+``Tf`` is the block time of the flip. The new list then resumes with ``P = T``, in its
+phase, as after a time step (see `Time steps`_) with ``Tf`` in place of ``Ts``.
+
 A CANCEL of an armed commit (see `Commit`_) leaves every written list on its old list, in
 its old phase: its boundaries stay at ``P + n * C`` and no gate closes for the cancel. What
 the port shows depends on how far the engine has built towards the new list in the cycle
 of the COMMIT_CTRL write that cancels:
 
 * Until the engine has built a segment of the old list that differs from the old list
-  without the commit, the CANCEL changes nothing at the port. Such a segment is the one
-  cut at ``T`` in a cut cycle, or the first one that reaches past ``S + C`` in a stretched
-  cycle. A cycle whose end at ``T`` is decided but not yet built runs to ``S + C``.
+  without the commit, the gates and ``hold_o`` do not change for the CANCEL. Such a
+  segment is the one cut at ``T`` in a cut cycle, or, in a stretched cycle, the stretched
+  segment itself, which lasts past ``S + C``. A cycle whose end at ``T`` is decided but
+  not yet built runs to ``S + C``.
 * After that, and while the block time is before the point where the two differ (``T`` in
   a cut cycle, ``S + C`` in a stretched one), the engine returns to the old list as it had
   built it before the change, whether or not it has joined the new list. The gates and the
@@ -1310,18 +1360,19 @@ of the COMMIT_CTRL write that cancels:
   32 cycles after the CANCEL, so in that time the following can differ. For up to 8 cycles
   after the CANCEL the gates and ``hold_o`` can keep the values they have in the cycle of
   the CANCEL, so a boundary of the old list in those 8 cycles can be shown up to 8 cycles
-  late. A close can be reported earlier than `Guard band`_ gives, and an edge of ``hold_o``
-  that is brought forward by more than 128 ns can come late, but no later than 32 cycles
-  after the CANCEL.
-* In a stretched cycle after ``S + C``, where the old list would already be in its next
-  cycle, the stretch has already been shown and is not undone. The port keeps the gates and
-  ``hold_o`` of the cycle of the CANCEL until ``Tc + 1,536`` ns, where ``Tc`` is the block
-  time of that cycle, and then resumes the old list in its phase as after a time step (see
-  `Time steps`_), with ``Tc`` in place of ``Ts`` and ``Tc + 1,536`` in place of ``R``. The
-  resume is exact while the block time advances by at most 4.5 ns a cycle on average after
-  the CANCEL.
+  late. An edge of ``hold_o`` that is brought forward by more than 128 ns can come late,
+  but no later than 32 cycles after the CANCEL. A close can be reported early for a while
+  longer (see `Guard band`_).
+* In a stretched cycle at or after ``S + C``, where the old list would already be in its
+  next cycle, the stretch has already been shown and is not undone. The port keeps the
+  gates and ``hold_o`` of the cycle of the CANCEL until ``Tc + 1,536`` ns, where ``Tc`` is
+  the block time of that cycle, and then resumes the old list in its phase as after a time
+  step (see `Time steps`_), with ``Tc`` in place of ``Ts`` and ``Tc + 1,536`` in place of
+  ``R``. The resume is exact while the block time advances by at most 4.5 ns a cycle on
+  average after the CANCEL.
 
-A commit refused by the list check acts on the lists as a CANCEL in the cycle in which
+A commit refused by the list check never flips, also when the block time has reached ``T``
+while the flip waited for the check. It acts on the lists as a CANCEL in the cycle in which
 COMMIT_STATUS shows the refusal. A checked list has not joined by then and runs on
 unchanged. A written list that was not checked, because its new length or cycle time is
 0, can already have joined and returns to its old list by the rules above.
@@ -1394,12 +1445,13 @@ effective time is known (see `Commit of a list`_). A written list then behaves a
   starts its first cycle at ``T``, with ``P = T``.
 * If the step takes the block time to or past ``T``, the commit flips in the cycle of the
   step, or in the first cycle in which COMMIT_EFF is final and the list check has ended if
-  that is later (see `Commit`_). The new list resumes at ``R`` with ``P = T``, or at
-  ``Tf + 4,096`` ns for a later flip, where ``Tf`` is the block time of the flip.
+  that is later (see `Commit`_). The new list resumes at ``R`` with ``P = T`` after a flip
+  in the cycle of the step. A later flip finds the list not joined, and the port is held
+  from the flip as given in `Commit of a list`_.
 
-When ``T`` is less than 16 cycles after the step, the commit can flip before the engine has
-seen the step's effect on it. The written list is then held until ``Tf + 4,096`` ns, where
-``Tf`` is the block time of the flip, and resumes there with the new list and ``P = T``.
+When ``T`` is less than 16 clock cycles after the step, the commit can flip before the
+engine has seen the step's effect on it. That flip also finds the list not joined, and the
+port is held from the flip in the same way.
 
 Credit-based shapers
 ~~~~~~~~~~~~~~~~~~~~
@@ -1634,8 +1686,8 @@ PORT_CYCLE_EXT belong to the port's list and act when the list starts, see
      - RO
      - 0
      - bit 0 armed, bit 1 syncing, bit 2 last commit done, bit 3 last arm error, bit 4
-       last arm refused by the list check or the advance bound, bits 15:8 refused ports
-       (bit ``8 + p`` for port ``p``)
+       last arm refused by the list check, bit 5 last arm refused by the advance bound,
+       bits 15:8 refused ports (bit ``8 + p`` for port ``p``)
    * - 0x0054
      - COMMIT_EFF_LO
      - RO
@@ -2420,7 +2472,7 @@ ends.
 
    * - Code
      - Name
-     - Hold state after the entry
+     - Hold state of the segment
    * - 0
      - GCL_SET_GATES
      - unchanged
@@ -2433,6 +2485,9 @@ ends.
    * - 3
      - (reserved)
      - unchanged, as GCL_SET_GATES
+
+The hold state is that of the entry's segment. An entry that forms no segment changes no
+state, the hold state included (see `Timeline`_).
 
 Recovery parameter table
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2566,19 +2621,20 @@ waits armed and the same decision is made in the cycle after the command ends, w
   ``now + 4000``.
 
 The arm also fails, whatever the effective time, when the admin PORT_HOLD_ADV or
-PORT_REL_ADV of any port is above 640. A failed arm leaves the commit not armed and sets
-COMMIT_STATUS bit 3 and IRQ_STATUS bit 1. A failure for the advances also sets
-COMMIT_STATUS bit 4, and bits 15:8 show the ports whose PORT_HOLD_ADV or PORT_REL_ADV is
-above 640.
+PORT_REL_ADV of any port is above 640.
 
-An accepted ARM write clears COMMIT_STATUS bits 2, 3 and 4 and bits 15:8. A failed arm,
-and an effective time taken from COMMIT_TIME, are visible to a read that directly follows
-the ARM write. In the third case the effective time is computed one bit a cycle and is in
+Every ARM decision clears COMMIT_STATUS bits 3, 4 and 5 and bits 15:8, and an accepted one
+also clears bit 2. A failed arm leaves the commit not armed and sets COMMIT_STATUS bit 3
+and IRQ_STATUS bit 1. A failure for the advances also sets COMMIT_STATUS bit 5, and bits
+15:8 show the ports whose PORT_HOLD_ADV or PORT_REL_ADV is above 640. A failed arm, and an
+effective time taken from COMMIT_TIME, are visible to a read that directly follows the ARM
+write. In the third case the effective time is computed one bit a cycle and is in
 COMMIT_EFF_LO and COMMIT_EFF_HI 67 cycles after the ARM write, with COMMIT_STATUS bit 0 set
-meanwhile. Every outcome of the decision is visible within 100 cycles of the ARM write
-(later if a table command was busy). COMMIT_STATUS bit 0 stays set until the flip, and
-COMMIT_EFF keeps its value after it. A write with both ARM and CANCEL set arms the commit
-when none is armed, and ends with ``pslverr_o`` when one is armed or syncing.
+meanwhile. Every outcome of the decision apart from a refusal by the list check (see
+below) is visible within 100 cycles of the ARM write (later if a table command was busy).
+COMMIT_STATUS bit 0 stays set until the flip, and COMMIT_EFF keeps its value after the
+flip and after a refusal. A write with both ARM and CANCEL set arms the commit when none is
+armed, and ends with ``pslverr_o`` when one is armed or syncing.
 
 An accepted ARM starts the list check in the cycle of its decision, alongside the
 computation of a past effective time. The admin list of every port whose list is written
@@ -2588,12 +2644,12 @@ refusal shows in COMMIT_STATUS, within 800 cycles of the ARM decision. When a li
 rule, the commit is refused. It is disarmed as by a CANCEL, COMMIT_STATUS bits 3 and 4 and
 IRQ_STATUS bit 1 are set, and COMMIT_STATUS bits 15:8 show the ports whose lists were
 refused. A CANCEL during the check stops it and disarms the commit without setting these
-bits.
+bits. A CANCEL while the flip waits for the check is a CANCEL during the check.
 
-The check ends before the effective time while the block time advances by at most 5 ns a
-cycle on average after the ARM decision. When the block time reaches the effective time
-first, for example after a forward step, the flip waits for the end of the check, as it
-waits for the computation of a past effective time.
+When the block time reaches the effective time before the check ends, the flip waits for
+the end of the check, as it waits for the computation of a past effective time.
+`Commit of a list`_ gives the rate of the block time below which this never happens and
+what the port shows meanwhile.
 
 Let ``k`` be the first cycle whose block time is at or after the effective time. At the
 end of cycle ``k`` the commit flips: every operational bank pointer of the tables and

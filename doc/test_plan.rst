@@ -113,7 +113,9 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
    * - gcl_past_commit_extension
      - a past commit time rolled by COMMIT_CYCLE, stretched on ports with a long
        extension and cut on the others in one commit, then cut everywhere when the
-       effective time is known too late for the stretch decision (DR-8)
+       effective time is known too late for the stretch decision (DR-8). On a port whose
+       entries reach past the cycle time, the stretched cycle keeps the segment that
+       reaches ``S + C`` until ``T``, and no later entry changes the gates or ``hold_o``
    * - gcl_hold_express_open
      - ``hold_o`` rises ahead of a set-and-hold entry while the one preemptable frame of a
        window sized for it is in flight, the frame is held and express frames start at the
@@ -205,9 +207,10 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        ``hold_o`` compared with the model in every cycle
    * - gcl_commit_refused
      - commits refused for a segment shorter than 128 ns, for 13 entries in a row without
-       a segment and for a hold advance above 640 ns: COMMIT_STATUS bits 3, 4 and 15:8 and
-       IRQ_STATUS bit 1, no flip, the old lists running in phase, and the next valid
-       commit accepted with the bits cleared
+       a segment and for a hold advance above 640 ns: COMMIT_STATUS bit 3, bit 4 for a
+       refused list or bit 5 for a refused advance, bits 15:8 and IRQ_STATUS bit 1, no
+       flip, the old lists running in phase, and the next valid commit accepted with the
+       bits cleared
 
    * - rcvy_two_paths_line_rate
      - two member streams on the 10G ports at line rate with loss, duplication, swapped
