@@ -55,15 +55,10 @@ module ct_tx_ctx
   localparam int unsigned HEAD_AGE = 4;
   localparam int unsigned AGE_W = $clog2(HEAD_AGE + 1);
 
-  typedef struct packed {
-    deq_rsp_t rsp;
-    cell_t    tail;
-  } entry_t;
-
   typedef logic [PTR_W-1:0] ptr_t;
 
   // frames held: the one being sent (rd_ptr) and the one being read (reader_ptr)
-  entry_t [DEPTH-1:0] entry_q;
+  deq_rsp_t [DEPTH-1:0] entry_q;
   ptr_t wr_ptr_q;
   ptr_t rd_ptr_q;
   ptr_t reader_ptr_q;
@@ -76,6 +71,10 @@ module ct_tx_ctx
   logic inflight_last_q;
   ptr_t inflight_ptr_q;
   logic [BUF_RD_LAT-1:0] grant_pipe_q;
+  logic fetch;
+  logic skip;
+  logic skip_fill;
+  logic cell_taken;
 
   // cell staging
   cell_data_t [NUM_SLOTS-1:0] stage_q;
@@ -106,7 +105,7 @@ module ct_tx_ctx
   logic edit_tvalid;
 
   ptr_t count;
-  entry_t head;
+  deq_rsp_t head;
   cell_t next_head;
   frame_cells_t next_cells;
   logic rd_fire;
@@ -122,10 +121,10 @@ module ct_tx_ctx
   assign count = wr_ptr_q - rd_ptr_q;
   assign head = entry_q[rd_ptr_q[0]];
   // an idle reader starts on a response in the cycle it arrives
-  assign next_head = (reader_ptr_q == wr_ptr_q) ? rsp_i.head : entry_q[reader_ptr_q[0]].rsp.head;
+  assign next_head = (reader_ptr_q == wr_ptr_q) ? rsp_i.head : entry_q[reader_ptr_q[0]].head;
   assign next_cells = (reader_ptr_q == wr_ptr_q) ? cells_of(
       rsp_i.info.length
-  ) : entry_q[reader_ptr_q[0]].rsp.info.cells;
+  ) : entry_q[reader_ptr_q[0]].info.cells;
 
   // frame queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,12 +135,9 @@ module ct_tx_ctx
     end else begin
       // the cell count is taken from the received length
       if (rsp_valid_i) begin
-        entry_q[wr_ptr_q[0]].rsp <= rsp_i;
-        entry_q[wr_ptr_q[0]].rsp.info.cells <= cells_of(rsp_i.info.length);
+        entry_q[wr_ptr_q[0]] <= rsp_i;
+        entry_q[wr_ptr_q[0]].info.cells <= cells_of(rsp_i.info.length);
         wr_ptr_q <= wr_ptr_q + ptr_t'(1);
-      end
-      if (rd_fire && reader_left_q == frame_cells_t'(1)) begin
-        entry_q[reader_ptr_q[0]].tail <= reader_cell_q;
       end
       if (frame_done) begin
         rd_ptr_q <= rd_ptr_q + ptr_t'(1);
@@ -155,11 +151,17 @@ module ct_tx_ctx
   assign free_o = settle_q == '0 && ((count == '0) || (count == ptr_t'(1)
       && reader_ptr_q == wr_ptr_q && (started_q || drain_q || first_ok_i)));
 
-  // one read in flight, because the next address comes back with the data
-  assign rd_valid_o = ready_i && reader_active_q && !inflight_q && !slot_full_q[wr_slot_q];
+  // One read in flight, because the next address comes back with the data. The cells of a
+  // drained head that are not read yet are marked staged without a read, one a cycle, and
+  // its completion takes the tail from the frame table entry of its response.
+  assign fetch = ready_i && reader_active_q && !inflight_q && !slot_full_q[wr_slot_q];
+  assign skip = drain_q && (reader_ptr_q == rd_ptr_q);
+  assign skip_fill = fetch && skip;
+  assign rd_valid_o = fetch && !skip;
   assign rd_cell_o = reader_cell_q;
   assign rd_urgent_o = rd_valid_o && sending && !drain_q && (reader_ptr_q == rd_ptr_q);
   assign rd_fire = rd_valid_o && rd_ready_i;
+  assign cell_taken = rd_fire || skip_fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +179,7 @@ module ct_tx_ctx
         reader_active_q <= 1'b1;
         reader_cell_q   <= next_head;
         reader_left_q   <= next_cells;
-      end else if (rd_fire) begin
+      end else if (cell_taken) begin
         reader_left_q <= reader_left_q - frame_cells_t'(1);
         if (reader_left_q == frame_cells_t'(1)) begin
           reader_active_q <= 1'b0;
@@ -203,14 +205,15 @@ module ct_tx_ctx
       wr_slot_q   <= 1'b0;
     end else begin
       slot_full_q <= slot_full_q & ~release_slots;
-      if (rd_data_valid_i) begin
+      if (rd_data_valid_i || skip_fill) begin
         slot_full_q[wr_slot_q] <= 1'b1;
         wr_slot_q <= !wr_slot_q;
       end
     end
   end
 
-  // cell data is not reset: a slot is read only after its full flag is set
+  // Cell data is not reset, because a slot is read only after its full flag is set. A slot
+  // filled for a drained head keeps its old data, which is never shown.
   always_ff @(posedge clk_i) begin
     if (rd_data_valid_i) begin
       stage_q[wr_slot_q] <= rd_data_i;
@@ -224,7 +227,7 @@ module ct_tx_ctx
       .rst_ni       (rst_ni),
       .ready_i      (ready_i),
       .frame_valid_i(count != '0),
-      .frame_i      (head.rsp),
+      .frame_i      (head),
       .start_ok_i   (!done_valid_q),
       .first_ok_i   (edit_first_ok),
       .stage_i      (stage_q),
@@ -245,8 +248,8 @@ module ct_tx_ctx
   assign drain_start = ready_i && discard_i && !drain_q && count != '0 && head_age_q == AGE_W'(HEAD_AGE)
       && !started_q && !edit_tvalid && !first_ok_i && !frame_done;
   assign edit_first_ok = first_ok_i || drain_q;
-  // A drained frame is taken only while its next beat is staged, because the reads run at
-  // normal priority and would otherwise fall behind the editor.
+  // A drained frame is taken only while its next beat is staged, because the editor would
+  // otherwise run ahead of the cells marked staged.
   assign edit_tready = drain_q ? (slot_full_q == 2'b11 || (reader_ptr_q != rd_ptr_q
       && !(inflight_q && inflight_ptr_q == rd_ptr_q))) : tready_i;
   assign tvalid_o = edit_tvalid && !drain_q;
@@ -280,20 +283,20 @@ module ct_tx_ctx
     end else begin
       if (frame_done) begin
         done_valid_q <= 1'b1;
-        done_q.head  <= head.rsp.head;
-        done_q.tail  <= head.tail;
-        done_q.cells <= head.rsp.info.cells;
+        done_q.head  <= head.head;
+        done_q.tail  <= head.info.tail;
+        done_q.cells <= head.info.cells;
       end else if (done_ready_i) begin
         done_valid_q <= 1'b0;
       end
       frame_end_q <= frame_done;
       dropped_q <= frame_done && drain_q;
-      bytes_q <= (frame_done && !drain_q) ? head.rsp.egress_len : '0;
+      bytes_q <= (frame_done && !drain_q) ? head.egress_len : '0;
     end
   end
 
   // stream time: the rest of the head frame, then the whole frame behind it
-  assign head_left = (head.rsp.egress_len > sent_q) ? head.rsp.egress_len - sent_q : '0;
+  assign head_left = (head.egress_len > sent_q) ? head.egress_len - sent_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,10 +327,10 @@ module ct_tx_ctx
       end else if (started_q) begin
         rest_q <= wire_ns_unpadded(head_left, speed_i);
       end else begin
-        rest_q <= wire_ns(head.rsp.egress_len, speed_i) + WIRE_NS_W'(EGRESS_LEAD_NS);
+        rest_q <= wire_ns(head.egress_len, speed_i) + WIRE_NS_W'(EGRESS_LEAD_NS);
       end
       queued_q <= (count == ptr_t'(DEPTH)) ? wire_ns(
-          entry_q[!rd_ptr_q[0]].rsp.egress_len, speed_i
+          entry_q[!rd_ptr_q[0]].egress_len, speed_i
       ) : '0;
       busy_q <= (WIRE_NS_W + 1)'(rest_q) + (WIRE_NS_W + 1)'(queued_q);
     end
@@ -340,7 +343,7 @@ module ct_tx_ctx
   assign frame_end_o = frame_end_q;
   assign sent_o = frame_end_q && !dropped_q;
   assign dropped_o = dropped_q;
-  assign head_len_o = head.rsp.egress_len;
+  assign head_len_o = head.egress_len;
   assign bytes_o = bytes_q;
   assign busy_ns_o = busy_q;
 
@@ -359,5 +362,10 @@ module ct_tx_ctx
   `CT_ASSERT(a_drain_no_beat, drain_q |-> !tvalid_o)
   `CT_ASSERT(a_drain_before_first_beat, drain_start |-> (!started_q && sent_q == '0))
   `CT_ASSERT(a_drain_ends_once, (drain_q && frame_done) |=> !drain_q)
+  `CT_ASSERT(a_drain_no_read, (drain_q && reader_ptr_q == rd_ptr_q) |-> !rd_valid_o)
+  `CT_ASSERT(a_fill_one_source, !(rd_data_valid_i && skip_fill))
+  `CT_ASSERT(
+      a_tail_in_table,
+      (rd_fire && reader_left_q == frame_cells_t'(1)) |-> (reader_cell_q == entry_q[reader_ptr_q[0]].info.tail))
 
 endmodule

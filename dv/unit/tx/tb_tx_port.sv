@@ -15,6 +15,8 @@ module tb_tx_port;
   localparam int unsigned RATE_LIMIT_1518 = 393;
   // selection 2, read slot 2, buffer 3, editor and output register 4, queue manager 1
   localparam int unsigned LATENCY_LIMIT = 12;
+  // cells a context holds for a frame waiting for its gate
+  localparam int unsigned STAGED_CELLS = 2;
 
   typedef byte unsigned bytes_t[$];
 
@@ -219,6 +221,11 @@ module tb_tx_port;
   int head_discards = 0;
   int context_discards = 0;
   longint discard_late_ns = 0;
+  longint context_late_ns = 0;
+
+  // cell reads per frame, by frame id
+  int frame_reads[int];
+  int discard_reads = 0;
 
   // read port model
   int read_wait[2];
@@ -458,10 +465,18 @@ module tb_tx_port;
 
   // discard time measured from the later of the rule taking effect and the frame reaching the
   // head of its queue
-  function automatic void note_discard(tx_frame f);
+  function automatic void note_discard(tx_frame f, bit in_context);
     longint late;
     late = longint'(now) - ((f.head_at > window_rule_from) ? f.head_at : window_rule_from);
     if (late > discard_late_ns) discard_late_ns = late;
+    if (in_context && late > context_late_ns) context_late_ns = late;
+  endfunction
+
+  function automatic int reads_of(tx_frame f);
+    int reads;
+    reads = frame_reads.exists(f.id) ? frame_reads[f.id] : 0;
+    frame_reads.delete(f.id);
+    return reads;
   endfunction
 
   task automatic free_frame(tx_frame f);
@@ -819,6 +834,7 @@ module tb_tx_port;
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (done_valid[ctx] && done_ready[ctx]) begin
           tx_frame f;
+          int reads;
           if (done_q[ctx].size() == 0 && expect_q[ctx].size() > 0 && !in_frame[ctx]
               && done[ctx].head == expect_q[ctx][0].head) begin
             // a frame completed without a beat was discarded from the context
@@ -831,6 +847,13 @@ module tb_tx_port;
               fail($sformatf("context %0d discard completion %0h/%0d, expected %0h/%0d", ctx,
                              done[ctx].tail, done[ctx].cells, f.tail, f.cells));
             end
+            // only the cells staged while the frame waited for its gate were read
+            reads = reads_of(f);
+            discard_reads += reads;
+            if (reads > STAGED_CELLS || reads > f.cells) begin
+              fail($sformatf("context %0d read %0d cells of discarded frame %0d of %0d cells", ctx,
+                             reads, f.id, f.cells));
+            end
             for (int i = 0; i < in_flight[f.tc].size(); i++) begin
               if (in_flight[f.tc][i].id == f.id) begin
                 in_flight[f.tc].delete(i);
@@ -838,7 +861,7 @@ module tb_tx_port;
               end
             end
             f.discarded = 1'b1;
-            note_discard(f);
+            note_discard(f, 1'b1);
             discard_done_tc[ctx+1].push_back(f.tc);
             context_discards++;
             free_frame(f);
@@ -860,6 +883,11 @@ module tb_tx_port;
                    f.tail,
                    f.cells
                    ));
+            end
+            reads = reads_of(f);
+            if (reads != f.cells) begin
+              fail($sformatf("context %0d read %0d cells of sent frame %0d of %0d cells", ctx, reads,
+                             f.id, f.cells));
             end
             cell_index = f.head;
             for (int c = 0; c < f.cells; c++) begin
@@ -889,6 +917,10 @@ module tb_tx_port;
           urgent_wait[ctx] = 0;
           if (cell_owner[rd_cell[ctx]] < 0) begin
             fail($sformatf("context %0d reads free cell %0h", ctx, rd_cell[ctx]));
+          end else if (frame_reads.exists(cell_owner[rd_cell[ctx]])) begin
+            frame_reads[cell_owner[rd_cell[ctx]]]++;
+          end else begin
+            frame_reads[cell_owner[rd_cell[ctx]]] = 1;
           end
           read_pipe_valid[0] <= 1'b1;
           read_pipe_ctx[0] <= ctx;
@@ -936,8 +968,9 @@ module tb_tx_port;
             fail($sformatf("class %0d head frame %0d of %0d bytes discarded", f.tc, f.id,
                            f.wanted.size()));
           end
+          if (reads_of(f) != 0) fail($sformatf("discarded head frame %0d was read", f.id));
           f.discarded = 1'b1;
-          note_discard(f);
+          note_discard(f, 1'b0);
           discard_done_tc[0].push_back(f.tc);
           head_discards++;
           stale_view[deq.tc] = qhead[deq.tc];
@@ -1085,6 +1118,7 @@ module tb_tx_port;
     rsp_stream_q = {};
     rsp_cycle_q = {};
     rsp_last_cycle = cycle;
+    frame_reads.delete();
     deq_seen_prev = 1'b0;
     rsp_valid = 1'b0;
     qhead = '0;
@@ -1582,8 +1616,10 @@ module tb_tx_port;
                        discard_pulse_tc[slot].size(), discard_done_tc[slot].size()));
       end
     end
-    note = $sformatf("%s, window %0d ns, %0d head and %0d context discards, latest %0d ns after its rule",
-                     note, longest_ns[LONG_CLASS], head_discards, context_discards, discard_late_ns);
+    note = $sformatf(
+        "%s, window %0d ns, %0d head and %0d context discards (%0d cells read), latest %0d ns after its rule (%0d ns from a context)",
+        note, longest_ns[LONG_CLASS], head_discards, context_discards, discard_reads,
+        discard_late_ns, context_late_ns);
   endtask
 
   // The longest window of every class after random lists go live, by a commit and by a time
