@@ -34,15 +34,19 @@ module ct_cfg
     output logic       [NUM_PORTS-1:0]                sched_written_o,
     output class_cfg_t [NUM_PORTS-1:0]                class_cfg_o,
 
-    output logic        ver_o,
-    output logic        flip_o,
-    output logic        commit_pending_o,
-    output time_t       commit_eff_o,
-    output logic        commit_cancel_o,
-    input  logic        latent_error_i,
-    input  logic  [1:0] ver_busy_i,
-    output logic        sync_req_o,
-    input  logic        sync_done_i,
+    output logic                       ver_o,
+    output logic                       flip_o,
+    output logic                       commit_pending_o,
+    output time_t                      commit_eff_o,
+    output logic                       commit_cancel_o,
+    output logic                       check_o,
+    input  logic       [NUM_PORTS-1:0] check_busy_i,
+    input  logic                       refuse_i,
+    input  port_mask_t                 refuse_ports_i,
+    input  logic                       latent_error_i,
+    input  logic       [          1:0] ver_busy_i,
+    output logic                       sync_req_o,
+    input  logic                       sync_done_i,
 
     output logic     tbl_req_valid_o,
     output tbl_req_t tbl_req_o,
@@ -60,6 +64,8 @@ module ct_cfg
   localparam int unsigned WORD_W = $clog2(TBL_WORDS);
   localparam int unsigned BYTE_SEL_W = $clog2(APB_DW / 8);
   localparam int unsigned HALF_W = TIME_W / 2;
+  // largest hold and release advance that a commit accepts
+  localparam logic [HOLD_ADV_W-1:0] ADV_MAX_NS = HOLD_ADV_W'(640);
 
   // register map
   localparam logic [APB_AW-1:0] ADDR_ID = 'h0000;
@@ -155,7 +161,10 @@ module ct_cfg
   } commit_ctrl_reg_t;
 
   typedef struct packed {
-    logic [27:0] reserved;
+    logic [15:0] reserved_hi;
+    port_mask_t  refused_ports;
+    logic [2:0]  reserved_lo;
+    logic        last_refused;
     logic        last_error;
     logic        last_done;
     logic        syncing;
@@ -275,6 +284,9 @@ module ct_cfg
   logic commit_syncing;
   logic commit_last_done;
   logic commit_last_error;
+  logic commit_last_refused;
+  port_mask_t commit_refused_ports;
+  port_mask_t adv_over;
   time_t commit_effective;
   logic [APB_DW-1:0] commit_count;
   logic commit_done;
@@ -318,28 +330,30 @@ module ct_cfg
       sel_d.id = REG_NONE;
     end
 
-    status                   = '0;
-    status.ready             = ready_q;
-    status.armed             = commit_armed;
-    status.syncing           = commit_syncing;
-    status.table_busy        = tbl_busy;
+    status                      = '0;
+    status.ready                = ready_q;
+    status.armed                = commit_armed;
+    status.syncing              = commit_syncing;
+    status.table_busy           = tbl_busy;
 
-    commit_status            = '0;
-    commit_status.armed      = commit_armed;
-    commit_status.syncing    = commit_syncing;
-    commit_status.last_done  = commit_last_done;
-    commit_status.last_error = commit_last_error;
+    commit_status               = '0;
+    commit_status.armed         = commit_armed;
+    commit_status.syncing       = commit_syncing;
+    commit_status.last_done     = commit_last_done;
+    commit_status.last_error    = commit_last_error;
+    commit_status.last_refused  = commit_last_refused;
+    commit_status.refused_ports = commit_refused_ports;
 
-    cmd                      = '0;
-    cmd.tbl                  = tbl_id;
-    cmd.op                   = tbl_op;
-    cmd.view                 = tbl_view;
-    cmd.start                = tbl_busy;
+    cmd                         = '0;
+    cmd.tbl                     = tbl_id;
+    cmd.op                      = tbl_op;
+    cmd.view                    = tbl_view;
+    cmd.start                   = tbl_busy;
 
-    tbl_result               = '0;
-    tbl_result.busy          = tbl_busy;
-    tbl_result.status        = tbl_status;
-    tbl_result.index         = tbl_result_index;
+    tbl_result                  = '0;
+    tbl_result.busy             = tbl_busy;
+    tbl_result.status           = tbl_status;
+    tbl_result.index            = tbl_result_index;
 
     unique case (sel_d.id)
       REG_ID: rd_data_d = ID_VALUE;
@@ -533,35 +547,47 @@ module ct_cfg
   assign ready_o = ready_q;
   assign commit_eff_o = commit_effective;
 
-  // commit engine
+  // commit engine, which refuses advances beyond the reach of the list engine's window
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_adv
+    assign adv_over[port] = (sched_cfg_bank_o[!ver_o][port].hold_adv > ADV_MAX_NS)
+        || (sched_cfg_bank_o[!ver_o][port].rel_adv > ADV_MAX_NS);
+  end
+
   assign commit_arm = write && (sel_q.id == REG_COMMIT_CTRL) && commit_ctrl.arm;
   assign commit_cancel = write && (sel_q.id == REG_COMMIT_CTRL) && commit_ctrl.cancel;
 
   ct_commit u_commit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .now_i       (now_i),
-      .time_step_i (time_step_i),
-      .arm_i       (commit_arm),
-      .cancel_i    (commit_cancel),
-      .time_i      (commit_time_q),
-      .cycle_i     (commit_cycle_q),
-      .tbl_busy_i  (tbl_busy),
-      .armed_o     (commit_armed),
-      .pending_o   (commit_pending_o),
-      .syncing_o   (commit_syncing),
-      .last_done_o (commit_last_done),
-      .last_error_o(commit_last_error),
-      .effective_o (commit_effective),
-      .count_o     (commit_count),
-      .done_o      (commit_done),
-      .error_o     (commit_error),
-      .ver_o       (ver_o),
-      .flip_o      (flip_o),
-      .cancel_o    (commit_cancel_o),
-      .ver_busy_i  (ver_busy_i),
-      .sync_req_o  (sync_req_o),
-      .sync_done_i (sync_done_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_i),
+      .time_step_i    (time_step_i),
+      .arm_i          (commit_arm),
+      .cancel_i       (commit_cancel),
+      .time_i         (commit_time_q),
+      .cycle_i        (commit_cycle_q),
+      .tbl_busy_i     (tbl_busy),
+      .adv_over_i     (adv_over),
+      .check_o        (check_o),
+      .check_busy_i   (check_busy_i != '0),
+      .refuse_i       (refuse_i),
+      .refuse_ports_i (refuse_ports_i),
+      .armed_o        (commit_armed),
+      .pending_o      (commit_pending_o),
+      .syncing_o      (commit_syncing),
+      .last_done_o    (commit_last_done),
+      .last_error_o   (commit_last_error),
+      .last_refused_o (commit_last_refused),
+      .refused_ports_o(commit_refused_ports),
+      .effective_o    (commit_effective),
+      .count_o        (commit_count),
+      .done_o         (commit_done),
+      .error_o        (commit_error),
+      .ver_o          (ver_o),
+      .flip_o         (flip_o),
+      .cancel_o       (commit_cancel_o),
+      .ver_busy_i     (ver_busy_i),
+      .sync_req_o     (sync_req_o),
+      .sync_done_i    (sync_done_i)
   );
 
   // table command front

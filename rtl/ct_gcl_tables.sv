@@ -15,10 +15,18 @@ module ct_gcl_tables
     input  logic     sync_req_i,
     output logic     sync_done_o,
 
-    input  logic       [NUM_PORTS-1:0]             rd_en_i,
-    input  logic       [NUM_PORTS-1:0]             rd_bank_i,
-    input  logic       [NUM_PORTS-1:0][GCL_AW-1:0] rd_addr_i,
-    output gcl_word_t  [NUM_PORTS-1:0]             rd_data_o,
+    input  logic      [NUM_PORTS-1:0]             rd_en_i,
+    input  logic      [NUM_PORTS-1:0]             rd_bank_i,
+    input  logic      [NUM_PORTS-1:0][GCL_AW-1:0] rd_addr_i,
+    output gcl_word_t [NUM_PORTS-1:0]             rd_data_o,
+
+    input  logic                                      check_i,
+    input  logic                                      cancel_i,
+    input  sched_cfg_t [          1:0][NUM_PORTS-1:0] sched_cfg_bank_i,
+    input  logic       [NUM_PORTS-1:0]                sched_written_i,
+    output logic       [NUM_PORTS-1:0]                check_busy_o,
+    output logic                                      refuse_o,
+    output port_mask_t                                refuse_ports_o,
 
     output logic [NUM_PORTS-1:0] written_o,
     output logic                 init_done_o
@@ -68,12 +76,37 @@ module ct_gcl_tables
   port_t cmd_port_q;
   logic cmd_bank_q;
 
+  // list check at ARM, one walker per port on its admin bank
+  logic [NUM_PORTS-1:0] check_want;
+  logic [NUM_PORTS-1:0] check_start;
+  logic [NUM_PORTS-1:0] check_free;
+  logic [NUM_PORTS-1:0] check_busy;
+  logic [NUM_PORTS-1:0] check_scanned;
+  logic [NUM_PORTS-1:0] check_refused;
+  logic [NUM_PORTS-1:0] check_en;
+  logic [NUM_PORTS-1:0] check_we;
+  logic [NUM_PORTS-1:0][GCL_AW-1:0] check_addr;
+  gcl_word_t [NUM_PORTS-1:0] check_wdata;
+  logic [NUM_PORTS-1:0] checked_q;
+  logic check_active_q;
+  logic refuse_q;
+  port_mask_t refuse_ports_q;
+  logic check_stop;
+  logic all_scanned;
+  logic any_refused;
+  logic all_idle;
+  // only the length and cycle time of the admin list registers are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  sched_cfg_t [NUM_PORTS-1:0] sched_admin;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign cmd_port = port_t'(cmd_q.index[GCL_AW+:PORT_W]);
   assign cmd_bank = (cmd_q.op == TOP_WRITE) ? !ver_i : (cmd_q.view ? ver_i : !ver_i);
 
-  // the command waits while its bank is read by the list engine of its port
+  // the command waits while its bank is read by the list engine of its port or under check
   assign cmd_go = (state_q == ST_ACCESS) && !init_q && !sync_q
-      && !(rd_en_i[cmd_port] && rd_bank_i[cmd_port] == cmd_bank);
+      && !(rd_en_i[cmd_port] && rd_bank_i[cmd_port] == cmd_bank)
+      && !(check_busy_o[cmd_port] && cmd_bank == !ver_i);
 
   // sync: read the operational entry, write it into the admin bank a cycle later
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_copy
@@ -101,6 +134,12 @@ module ct_gcl_tables
       if (copy_go[port]) begin
         ram_en[port][ver_i]   = 1'b1;
         ram_addr[port][ver_i] = copy_idx_q[port][GCL_AW-1:0];
+      end
+      if (check_en[port]) begin
+        ram_en[port][!ver_i]    = 1'b1;
+        ram_we[port][!ver_i]    = check_we[port];
+        ram_addr[port][!ver_i]  = check_addr[port];
+        ram_wdata[port][!ver_i] = check_wdata[port];
       end
       if (copy_rd_q[port]) begin
         ram_en[port][!ver_i]    = 1'b1;
@@ -134,6 +173,70 @@ module ct_gcl_tables
     end
     assign rd_data_o[port] = ram_rdata[port][rd_bank_q[port]];
   end
+
+  // A list is checked when it is written in the staging and runs, by its entries or its
+  // registers, because the engine restarts exactly these lists at the flip.
+  assign sched_admin = sched_cfg_bank_i[!ver_i];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_list_check
+    assign check_want[port] = (written_q[port] || sched_written_i[port])
+        && (sched_admin[port].gcl_len != '0) && (sched_admin[port].cycle_time != '0);
+    assign check_start[port] = check_i && check_want[port];
+    assign check_free[port] = !init_q && !(rd_en_i[port] && rd_bank_i[port] == !ver_i);
+
+    ct_gcl_check u_check (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .start_i    (check_start[port]),
+        .stop_i     (check_stop),
+        .len_i      (sched_admin[port].gcl_len),
+        .cycle_i    (sched_admin[port].cycle_time),
+        .free_i     (check_free[port]),
+        .ram_en_o   (check_en[port]),
+        .ram_we_o   (check_we[port]),
+        .ram_addr_o (check_addr[port]),
+        .ram_wdata_o(check_wdata[port]),
+        .ram_rdata_i(ram_rdata[port][!ver_i]),
+        .busy_o     (check_busy[port]),
+        .scanned_o  (check_scanned[port]),
+        .refused_o  (check_refused[port])
+    );
+  end
+
+  // Every checked list stays busy until all of them are scanned and any refusal is given, so
+  // no engine joins a list of a commit that is refused afterwards.
+  assign all_scanned = ((check_scanned | ~checked_q) == '1);
+  assign any_refused = ((check_refused & checked_q) != '0);
+  assign all_idle = ((check_busy & checked_q) == '0);
+  assign check_stop = cancel_i || refuse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q      <= '0;
+      check_active_q <= 1'b0;
+      refuse_q       <= 1'b0;
+      refuse_ports_q <= '0;
+    end else begin
+      refuse_q <= 1'b0;
+      if (check_i) begin
+        checked_q      <= check_want;
+        check_active_q <= (check_want != '0);
+      end else if (check_stop) begin
+        check_active_q <= 1'b0;
+      end else if (check_active_q) begin
+        if (all_scanned && any_refused) begin
+          refuse_q       <= 1'b1;
+          refuse_ports_q <= check_refused & checked_q;
+        end else if (all_idle) begin
+          check_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign check_busy_o   = check_active_q ? checked_q : '0;
+  assign refuse_o       = refuse_q;
+  assign refuse_ports_o = refuse_ports_q;
 
   // clearing both banks after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,7 +351,20 @@ module ct_gcl_tables
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     `CT_ASSERT(a_copy_not_engine_bank,
                copy_rd_q[port] |-> !(rd_en_i[port] && rd_bank_i[port] != ver_i))
+    `CT_ASSERT(a_check_alone,
+               check_en[port] |-> !(copy_go[port] || copy_rd_q[port]
+               || (cmd_go && cmd_port == port_t'(port) && cmd_bank == !ver_i)))
+    `CT_ASSERT(a_check_only_when_busy, check_busy[port] |-> check_busy_o[port])
   end
+
+  `CT_ASSERT(a_check_when_idle, check_i |-> !check_active_q && !sync_q)
+  `CT_ASSERT(a_refuse_pulse, refuse_o |=> !refuse_o && !check_active_q)
+  `CT_ASSERT(a_refuse_while_busy, refuse_o |-> (check_busy_o != '0) && (refuse_ports_o != '0))
+  `CT_ASSERT(a_no_sync_while_checked, sync_req_i |-> !check_active_q)
+  `CT_COVER(
+      c_read_under_check,
+      (state_q == ST_ACCESS) && !init_q && !sync_q && check_busy_o[cmd_port] && cmd_bank == !ver_i)
+  `CT_COVER(c_cancel_under_check, cancel_i && check_active_q)
 
   `CT_ASSERT(a_one_cmd, (req_valid_i && req_ready_o) |-> (state_q == ST_IDLE))
   `CT_ASSERT(a_rsp_pulse, rsp_valid_o |=> !rsp_valid_o)

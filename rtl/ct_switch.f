@@ -34,6 +34,7 @@ rtl/ct_gcl_eval.sv
 rtl/ct_gcl_countdown.sv
 rtl/ct_gcl_engine.sv
 rtl/ct_gcl_window.sv
+rtl/ct_gcl_check.sv
 rtl/ct_gcl_tables.sv
 rtl/ct_cbs.sv
 rtl/ct_scheduler.sv

@@ -69,6 +69,10 @@ module ct_switch
   logic [NUM_PORTS-1:0][GCL_AW-1:0] gcl_rd_addr;
   gcl_word_t [NUM_PORTS-1:0] gcl_rd_data;
   logic gcl_init_done;
+  logic gcl_check;
+  logic [NUM_PORTS-1:0] gcl_check_busy;
+  logic gcl_refuse;
+  port_mask_t gcl_refuse_ports;
   logic sync_req;
   logic [1:0] ver_busy;
   logic init_done;
@@ -234,6 +238,10 @@ module ct_switch
       .commit_pending_o(commit_pending),
       .commit_eff_o    (commit_eff),
       .commit_cancel_o (commit_cancel),
+      .check_o         (gcl_check),
+      .check_busy_i    (gcl_check_busy),
+      .refuse_i        (gcl_refuse),
+      .refuse_ports_i  (gcl_refuse_ports),
       .latent_error_i  (latent_error),
       .ver_busy_i      (ver_busy),
       .sync_req_o      (sync_req),
@@ -270,22 +278,29 @@ module ct_switch
   );
 
   ct_gcl_tables u_sched_tables (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .ver_i      (oper_ver),
-      .req_valid_i(tgt_req_valid[TGT_SCHED]),
-      .req_i      (tbl_req),
-      .req_ready_o(tgt_req_ready[TGT_SCHED]),
-      .rsp_valid_o(tgt_rsp_valid[TGT_SCHED]),
-      .rsp_o      (tgt_rsp[TGT_SCHED]),
-      .sync_req_i (sync_req),
-      .sync_done_o(tgt_sync_done[TGT_SCHED]),
-      .rd_en_i    (gcl_rd_en),
-      .rd_bank_i  (gcl_rd_bank),
-      .rd_addr_i  (gcl_rd_addr),
-      .rd_data_o  (gcl_rd_data),
-      .written_o  (gcl_tbl_written),
-      .init_done_o(gcl_init_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .ver_i           (oper_ver),
+      .req_valid_i     (tgt_req_valid[TGT_SCHED]),
+      .req_i           (tbl_req),
+      .req_ready_o     (tgt_req_ready[TGT_SCHED]),
+      .rsp_valid_o     (tgt_rsp_valid[TGT_SCHED]),
+      .rsp_o           (tgt_rsp[TGT_SCHED]),
+      .sync_req_i      (sync_req),
+      .sync_done_o     (tgt_sync_done[TGT_SCHED]),
+      .rd_en_i         (gcl_rd_en),
+      .rd_bank_i       (gcl_rd_bank),
+      .rd_addr_i       (gcl_rd_addr),
+      .rd_data_o       (gcl_rd_data),
+      .check_i         (gcl_check),
+      .cancel_i        (commit_cancel),
+      .sched_cfg_bank_i(sched_cfg_bank),
+      .sched_written_i (sched_written),
+      .check_busy_o    (gcl_check_busy),
+      .refuse_o        (gcl_refuse),
+      .refuse_ports_o  (gcl_refuse_ports),
+      .written_o       (gcl_tbl_written),
+      .init_done_o     (gcl_init_done)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx
@@ -508,6 +523,7 @@ module ct_switch
         .gcl_rd_bank_o   (gcl_rd_bank[port]),
         .gcl_rd_addr_o   (gcl_rd_addr[port]),
         .gcl_rd_data_i   (gcl_rd_data[port]),
+        .gcl_check_busy_i(gcl_check_busy[port]),
         .cbs_cfg_i       (class_cfg[port].shaper),
         .backlog_i       (backlog[port]),
         .max_sdu_i       (max_sdu[port]),

@@ -66,6 +66,10 @@
 #define CT_COMMIT_STATUS_DONE_MASK     0x00000004u
 #define CT_COMMIT_STATUS_ERROR_SHIFT   3u
 #define CT_COMMIT_STATUS_ERROR_MASK    0x00000008u
+#define CT_COMMIT_STATUS_REFUSED_SHIFT 4u
+#define CT_COMMIT_STATUS_REFUSED_MASK  0x00000010u
+#define CT_COMMIT_STATUS_PORTS_SHIFT   8u
+#define CT_COMMIT_STATUS_PORTS_MASK    0x0000ff00u
 #define CT_COMMIT_EFF_LO               0x0054u
 #define CT_COMMIT_EFF_HI               0x0058u
 #define CT_COMMIT_COUNT                0x005cu
@@ -204,6 +208,9 @@
 #define CT_PORT_REL_ADV_NS_SHIFT       0u
 #define CT_PORT_REL_ADV_NS_MASK        0x00000fffu
 #define CT_PORT_REL_ADV_RESET          0u
+
+/* an ARM fails while any admin advance is above this */
+#define CT_PORT_ADV_MAX_NS             640u
 
 /* credit-based shapers, two per port; slopes in 2^-20 bit per ns, credit limits in bits */
 #define CT_NUM_SHAPERS                 2u
