@@ -12,6 +12,10 @@ module ct_commit_formal
     input logic [7:0] time_i,
     input logic [3:0] cycle_i,
     input logic tbl_busy_i,
+    input port_mask_t adv_over_i,
+    input logic check_end_i,
+    input logic refuse_i,
+    input port_mask_t refuse_ports_i,
     input logic [1:0] ver_busy_i,
     input logic sync_done_i
 );
@@ -26,6 +30,10 @@ module ct_commit_formal
   logic syncing;
   logic last_done;
   logic last_error;
+  logic last_refused;
+  port_mask_t refused_ports;
+  logic check;
+  logic checking_q;
   logic [7:0] effective;
   logic [APB_DW-1:0] count;
   logic done;
@@ -40,30 +48,37 @@ module ct_commit_formal
       .CYCLE_W  (CYCLE_BITS),
       .LEAD_NS  (LEAD)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .now_i       (now_i),
-      .time_step_i (time_step_i),
-      .arm_i       (arm_i),
-      .cancel_i    (cancel_i),
-      .time_i      (time_i),
-      .cycle_i     (cycle_i),
-      .tbl_busy_i  (tbl_busy_i),
-      .armed_o     (armed),
-      .pending_o   (pending),
-      .syncing_o   (syncing),
-      .last_done_o (last_done),
-      .last_error_o(last_error),
-      .effective_o (effective),
-      .count_o     (count),
-      .done_o      (done),
-      .error_o     (error),
-      .ver_o       (ver),
-      .flip_o      (flip),
-      .cancel_o    (cancel),
-      .ver_busy_i  (ver_busy_i),
-      .sync_req_o  (sync_req),
-      .sync_done_i (sync_done_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_i),
+      .time_step_i    (time_step_i),
+      .arm_i          (arm_i),
+      .cancel_i       (cancel_i),
+      .time_i         (time_i),
+      .cycle_i        (cycle_i),
+      .tbl_busy_i     (tbl_busy_i),
+      .adv_over_i     (adv_over_i),
+      .check_o        (check),
+      .check_busy_i   (checking_q),
+      .refuse_i       (refuse_i),
+      .refuse_ports_i (refuse_ports_i),
+      .armed_o        (armed),
+      .pending_o      (pending),
+      .syncing_o      (syncing),
+      .last_done_o    (last_done),
+      .last_error_o   (last_error),
+      .last_refused_o (last_refused),
+      .refused_ports_o(refused_ports),
+      .effective_o    (effective),
+      .count_o        (count),
+      .done_o         (done),
+      .error_o        (error),
+      .ver_o          (ver),
+      .flip_o         (flip),
+      .cancel_o       (cancel),
+      .ver_busy_i     (ver_busy_i),
+      .sync_req_o     (sync_req),
+      .sync_done_i    (sync_done_i)
   );
 
   // reset in the first cycle only
@@ -73,7 +88,9 @@ module ct_commit_formal
 
   // The register block arms only an idle engine, and an ARM write has its setup phase out of
   // reset. It holds COMMIT_TIME and COMMIT_CYCLE while armed, and the sync answers only a
-  // request.
+  // request. The list check runs from the decision that starts it until it ends at any time,
+  // or until it is stopped by a cancel or by its own refusal, which names a port and comes
+  // only while it runs.
   logic [7:0] time_q;
   logic [3:0] cycle_q;
   logic sync_wait_q;
@@ -81,6 +98,16 @@ module ct_commit_formal
   always_ff @(posedge clk_i) begin
     time_q  <= time_i;
     cycle_q <= cycle_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checking_q <= 1'b0;
+    end else if (check) begin
+      checking_q <= 1'b1;
+    end else if (cancel || refuse_i || check_end_i) begin
+      checking_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,6 +132,9 @@ module ct_commit_formal
       end
       if (sync_done_i) begin
         assume (sync_wait_q && !sync_req);
+      end
+      if (refuse_i) begin
+        assume (checking_q && (refuse_ports_i != '0));
       end
     end
   end
@@ -156,14 +186,22 @@ module ct_commit_formal
   logic past_end_q;
   logic past_ver_q;
   logic [APB_DW-1:0] past_count_q;
+  logic past_check_q;
+  logic past_refuse_q;
+  logic past_adv_refuse_q;
+  port_mask_t past_ports_q;
 
   always_ff @(posedge clk_i) begin
-    past_valid_q <= rst_ni;
-    past_flip_q  <= flip;
-    past_armed_q <= armed;
-    past_end_q   <= flip || cancel || error;
-    past_ver_q   <= ver;
-    past_count_q <= count;
+    past_valid_q      <= rst_ni;
+    past_flip_q       <= flip;
+    past_armed_q      <= armed;
+    past_end_q        <= flip || cancel || error;
+    past_ver_q        <= ver;
+    past_count_q      <= count;
+    past_check_q      <= check;
+    past_refuse_q     <= refuse_i && armed && !cancel_i;
+    past_adv_refuse_q <= u_dut.decide && (adv_over_i != '0);
+    past_ports_q      <= u_dut.decide ? adv_over_i : refuse_ports_i;
   end
 
   always_comb begin
@@ -176,8 +214,9 @@ module ct_commit_formal
         assert (!late_seen_q || (effective - lead_seen_q < 8'(cycle_seen_q)));
       end
 
-      // the flip, in the first cycle at or after the effective time
-      assert (flip == (pending && (now_i >= effective)));
+      // the flip, in the first cycle at or after the effective time in which the check is not
+      // busy
+      assert (flip == (pending && (now_i >= effective) && !checking_q));
       assert (!flip || !canceled_q);
       assert (!canceled_q || !armed);
       if (past_valid_q) begin
@@ -185,7 +224,17 @@ module ct_commit_formal
         assert (count == past_count_q + APB_DW'(past_flip_q));
         assert (!past_flip_q || !armed);
         assert (!(past_armed_q && !armed) || past_end_q);
+        assert (!past_check_q || armed);
+        assert (!(past_refuse_q || past_adv_refuse_q) || (!armed && last_error && last_refused
+                && (refused_ports == past_ports_q)));
       end
+
+      // the check starts only at a decision that arms, runs only while armed, and a refusal
+      // names its ports
+      assert (!check || (u_dut.decide && (adv_over_i == '0)));
+      assert (!checking_q || (armed && (u_dut.state_q != 4'd1)));
+      assert (!last_refused || last_error);
+      assert (last_refused == (refused_ports != '0));
 
       // an armed commit ends
       assert (!pending || armed);
