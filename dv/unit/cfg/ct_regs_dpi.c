@@ -76,7 +76,7 @@ static void build(void) {
   add(CT_COMMIT_CTRL, 0, CT_COMMIT_CTRL_ARM_MASK | CT_COMMIT_CTRL_CANCEL_MASK, ACC_WO);
   add(CT_COMMIT_STATUS, 0,
       CT_COMMIT_STATUS_ARMED_MASK | CT_COMMIT_STATUS_SYNCING_MASK | CT_COMMIT_STATUS_DONE_MASK |
-          CT_COMMIT_STATUS_ERROR_MASK,
+          CT_COMMIT_STATUS_ERROR_MASK | CT_COMMIT_STATUS_REFUSED_MASK | CT_COMMIT_STATUS_PORTS_MASK,
       ACC_RO);
   add(CT_COMMIT_EFF_LO, 0, 0xffffffffu, ACC_RO);
   add(CT_COMMIT_EFF_HI, 0, 0xffffffffu, ACC_RO);
@@ -257,7 +257,8 @@ static const struct reg_field reg_fields[] = {
     R(COMMIT_STATUS, ARMED),     R(COMMIT_STATUS, SYNCING),  R(COMMIT_STATUS, DONE),
     R(COMMIT_STATUS, ERROR),     IRQ(COMMIT_DONE),           IRQ(COMMIT_ERROR),
     IRQ(TABLE_DONE),             R(COMMIT_CTRL, ARM),        R(COMMIT_CTRL, CANCEL),
-    R(TBL_CMD, START),           R(FREE_CELLS, COUNT)};
+    R(TBL_CMD, START),           R(FREE_CELLS, COUNT),       R(COMMIT_STATUS, REFUSED),
+    R(COMMIT_STATUS, PORTS),     R(PORT_HOLD_ADV, NS),       R(PORT_REL_ADV, NS)};
 
 int hdr_reg_field_count(void) { return COUNT(reg_fields); }
 
@@ -289,6 +290,7 @@ int hdr_preempt_shift(int tc) { return (int)CT_PORT_PREEMPT_CLASS_SHIFT((unsigne
 int hdr_port_base(int port) { return (int)CT_PORT_BASE((unsigned)port); }
 int hdr_port_oper(void) { return (int)CT_PORT_OPER; }
 int hdr_commit_lead(void) { return (int)CT_COMMIT_LEAD_NS; }
+int hdr_adv_max(void) { return (int)CT_PORT_ADV_MAX_NS; }
 int hdr_tbl_words(void) { return (int)CT_TBL_WORDS; }
 int hdr_valid_bit(void) { return (int)CT_TBL_ENTRY_VALID_BIT; }
 int hdr_num_ports(void) { return (int)CT_NUM_PORTS; }

@@ -148,6 +148,10 @@ module tb_ct_cfg;
   endtask
 
   logic cancel_pulse;
+  logic check_start;
+  logic [NUM_PORTS-1:0] check_busy = '0;
+  logic refuse = 1'b0;
+  port_mask_t refuse_ports = '0;
   sched_cfg_t [1:0][NUM_PORTS-1:0] sched_bank;
   logic [NUM_PORTS-1:0] sched_written;
   class_cfg_t [NUM_PORTS-1:0] class_cfg;
@@ -183,6 +187,10 @@ module tb_ct_cfg;
       .commit_pending_o(),
       .commit_eff_o    (),
       .commit_cancel_o (cancel_pulse),
+      .check_o         (check_start),
+      .check_busy_i    (check_busy),
+      .refuse_i        (refuse),
+      .refuse_ports_i  (refuse_ports),
       .sched_cfg_bank_o(sched_bank),
       .sched_written_o (sched_written),
       .class_cfg_o     (class_cfg),
@@ -295,6 +303,38 @@ module tb_ct_cfg;
     end
   end
 
+  // List check model: busy on the checked ports for check_cycles after the decision, then a
+  // refusal of check_refuse if that is set. A cancel stops it.
+  int unsigned check_cycles = 0;
+  port_mask_t check_ports = 8'h5a;
+  port_mask_t check_refuse = '0;
+  int unsigned check_left = 0;
+  int unsigned checks = 0;
+  int unsigned refusals = 0;
+
+  always @(posedge clk) begin
+    refuse <= 1'b0;
+    if (cancel_pulse || refuse) begin
+      check_busy <= '0;
+      check_left = 0;
+    end else if (check_start) begin
+      checks++;
+      check_left = check_cycles;
+      check_busy <= (check_cycles != 0) ? check_ports : '0;
+    end else if (check_left != 0) begin
+      check_left--;
+      if (check_left == 0) begin
+        if (check_refuse != '0) begin
+          refuse <= 1'b1;
+          refuse_ports <= check_refuse;
+          refusals++;
+        end else begin
+          check_busy <= '0;
+        end
+      end
+    end
+  end
+
   // sync model and version busy flags
   int sync_countdown = -1;
   int unsigned old_busy_cycles = 0;
@@ -343,7 +383,7 @@ module tb_ct_cfg;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (expect_armed && (now >= expect_eff)) begin
+      if (expect_armed && (now >= expect_eff) && (check_busy == '0)) begin
         if (!flip) begin
           $error("commit: no flip at now %0d, effective %0d", now, expect_eff);
           errors++;
@@ -453,6 +493,12 @@ module tb_ct_cfg;
       expect_eff   = effective;
       expect_armed = 1;
     end
+  endtask
+
+  task automatic write_advances(input int unsigned port, input logic [APB_DW-1:0] hold_ns,
+                                input logic [APB_DW-1:0] release_ns);
+    apb_write(port_addr(port, 9), hold_ns);
+    apb_write(port_addr(port, 10), release_ns);
   endtask
 
   task automatic write_port(input int unsigned port, input int unsigned reg_index,
@@ -1107,6 +1153,107 @@ module tb_ct_cfg;
     apb_write(IRQ_STATUS, '1);
   endtask
 
+  // the list check delays the flip, a refusal disarms the commit as a cancel does
+  task automatic test_commit_check();
+    time_t effective;
+    bit arm_error;
+    int unsigned flips_before;
+    int unsigned cancels_before;
+    int unsigned checks_before;
+    logic [APB_DW-1:0] data;
+
+    // a forward step past the effective time flips when the check ends
+    flips_before = flips;
+    checks_before = checks;
+    check_cycles = 300;
+    arm_commit(now + 64'd100_000, 32'd0, effective, arm_error);
+    check(checks == checks_before + 1, "check started at the decision");
+    wait_cycles(10);
+    check(check_busy != '0, "check busy");
+    jump_time(effective + 64'd1_000);
+    wait_cycles(100);
+    check(flips == flips_before, "no flip while the check is busy");
+    apb_expect(COMMIT_STATUS, 32'h1);
+    wait_commit_idle(100);
+    commit_locked_model = 0;
+    check(flips == flips_before + 1, "flip after the check");
+    apb_expect(COMMIT_STATUS, 32'h4);
+
+    // a refusal while armed
+    cancels_before = cancels;
+    check_cycles = 200;
+    check_refuse = 8'h24;
+    arm_commit(now + 64'd20_000, 32'd0, effective, arm_error);
+    wait_cycles(250);
+    expect_armed = 0;
+    commit_locked_model = 0;
+    check(cancels == cancels_before + 1, "a refusal cancels");
+    apb_expect(COMMIT_STATUS, 32'h0000_2418);
+    apb_expect(IRQ_STATUS, IRQ_COMMIT_ERROR, IRQ_COMMIT_ERROR);
+    apb_write(IRQ_STATUS, '1);
+    wait_cycles(20_000 / NOW_STEP_NS);
+    check(flips == flips_before + 1, "refused commit does not flip");
+
+    // a refusal during the computation of a past effective time
+    check_cycles = 20;
+    check_refuse = 8'h80;
+    arm_commit(now - 64'd1000, 32'd777, effective, arm_error);
+    wait_cycles(10);
+    apb_expect(COMMIT_STATUS, 32'h1);
+    wait_cycles(30);
+    expect_armed = 0;
+    commit_locked_model = 0;
+    check(cancels == cancels_before + 2, "a refusal in the computation cancels");
+    apb_expect(COMMIT_STATUS, 32'h0000_8018);
+    apb_expect(IRQ_STATUS, IRQ_COMMIT_ERROR, IRQ_COMMIT_ERROR);
+    apb_write(IRQ_STATUS, '1);
+
+    // an accepted arm clears the refusal, a cancel stops the check
+    check_refuse = '0;
+    check_cycles = 500;
+    arm_commit(now + 64'd50_000, 32'd0, effective, arm_error);
+    apb_expect(COMMIT_STATUS, 32'h1);
+    wait_cycles(50);
+    apb_write(COMMIT_CTRL, CANCEL);
+    expect_armed = 0;
+    commit_locked_model = 0;
+    wait_cycles(2);
+    check(check_busy == '0 && refusals == 2, "cancel stops the check");
+    apb_expect(COMMIT_STATUS, 32'h0);
+    check_cycles = 0;
+
+    // the advance bound, checked at the decision with no check started
+    checks_before = checks;
+    write_advances(3, 641, 0);
+    arm_commit(now + 64'd50_000, 32'd0, effective, arm_error);
+    expect_armed = 0;
+    commit_locked_model = 0;
+    apb_expect(COMMIT_STATUS, 32'h0000_0818);
+    apb_expect(IRQ_STATUS, IRQ_COMMIT_ERROR, IRQ_COMMIT_ERROR);
+    apb_write(IRQ_STATUS, '1);
+    write_advances(3, 640, 640);
+    write_advances(0, 0, 4095);
+    write_advances(7, 700, 12);
+    arm_commit(now - 64'd10, 32'd0, effective, arm_error);
+    expect_armed = 0;
+    commit_locked_model = 0;
+    apb_expect(COMMIT_STATUS, 32'h0000_8118);
+    check(checks == checks_before, "no check after an advance refusal");
+    write_advances(0, 640, 0);
+    write_advances(7, 0, 640);
+    arm_commit(now + 64'd50_000, 32'd0, effective, arm_error);
+    check(checks == checks_before + 1, "advances at the bound arm");
+    apb_expect(COMMIT_STATUS, 32'h1);
+    wait_commit_idle(100_000);
+    commit_locked_model = 0;
+    check(flips == flips_before + 2, "flip with advances at the bound");
+    check(sched_bank[ver][3].hold_adv == 12'd640 && sched_bank[ver][0].hold_adv == 12'd640,
+          "advances taken at the flip");
+    apb_read(COMMIT_STATUS, data);
+    check(data == 32'h4, "done without refusal bits");
+    apb_write(IRQ_STATUS, '1);
+  endtask
+
   initial begin
     time_t effective;
     int unsigned seed;
@@ -1128,6 +1275,7 @@ module tb_ct_cfg;
     test_class_regs();
     test_commit_time_step();
     test_commit_table_busy();
+    test_commit_check();
     check(sync_requests == flips, "one sync per flip");
     check(flips >= 16, "commits ran");
 

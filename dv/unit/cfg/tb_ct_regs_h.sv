@@ -38,6 +38,7 @@ module tb_ct_regs_h;
   import "DPI-C" function int hdr_port_base(input int port);
   import "DPI-C" function int hdr_port_oper();
   import "DPI-C" function int hdr_commit_lead();
+  import "DPI-C" function int hdr_adv_max();
   import "DPI-C" function int hdr_tbl_words();
   import "DPI-C" function int hdr_valid_bit();
   import "DPI-C" function int hdr_num_ports();
@@ -143,6 +144,10 @@ module tb_ct_regs_h;
       .flip_o         (flip),
       .commit_pending_o(),
       .commit_eff_o    (),
+      .check_o         (),
+      .check_busy_i    ('0),
+      .refuse_i        (1'b0),
+      .refuse_ports_i  ('0),
       .latent_error_i  (1'b0),
       .ver_busy_i     (2'b00),
       .sync_req_o     (sync_req),
@@ -355,6 +360,7 @@ module tb_ct_regs_h;
 
   task automatic test_constants();
     check(hdr_commit_lead() == COMMIT_LEAD_NS, "commit lead");
+    check(hdr_adv_max() == 640, "advance bound");
     check(hdr_num_ports() == NUM_PORTS, "port count");
     check(hdr_cnt_num() == NUM_PORT_CNT, "counter count");
     for (int prio = 0; prio < NUM_TC; prio++) begin
@@ -576,6 +582,23 @@ module tb_ct_regs_h;
     apb_write(reg_addr("COMMIT_CTRL"), put("COMMIT_CTRL.CANCEL", 1));
     apb_read(APB_AW'(field_offset["COMMIT_STATUS.ARMED"]), word);
     check(get("COMMIT_STATUS.ARMED", word) == 0, "COMMIT_CTRL.CANCEL");
+
+    // an advance above the bound fails the arm and names its port, one at the bound does not
+    apb_write(port_reg(port, "PORT_REL_ADV.NS"), put("PORT_REL_ADV.NS", hdr_adv_max() + 1));
+    apb_write(port_reg(port, "PORT_HOLD_ADV.NS"), put("PORT_HOLD_ADV.NS", hdr_adv_max()));
+    arm(now + 64'd6000, '0);
+    apb_read(APB_AW'(field_offset["COMMIT_STATUS.REFUSED"]), word);
+    check(get("COMMIT_STATUS.REFUSED", word) == 1, "COMMIT_STATUS.REFUSED");
+    check(get("COMMIT_STATUS.PORTS", word) == 32'(1 << port), "COMMIT_STATUS.PORTS");
+    check(get("COMMIT_STATUS.ERROR", word) == 1 && get("COMMIT_STATUS.ARMED", word) == 0,
+          "advance refusal is an arm error");
+    apb_write(port_reg(port, "PORT_REL_ADV.NS"), put("PORT_REL_ADV.NS", hdr_adv_max()));
+    arm(now + 64'd6000, '0);
+    apb_read(APB_AW'(field_offset["COMMIT_STATUS.REFUSED"]), word);
+    check(get("COMMIT_STATUS.REFUSED", word) == 0 && get("COMMIT_STATUS.PORTS", word) == 0
+          && get("COMMIT_STATUS.ARMED", word) == 1, "advances at the bound arm");
+    wait (flip);
+    repeat (20) @(negedge clk);
 
     free_count = 13'h0a5a;
     apb_read(APB_AW'(field_offset["FREE_CELLS.COUNT"]), word);
