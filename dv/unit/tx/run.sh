@@ -68,7 +68,7 @@ done
 
 obj="$build/gcl_tables"
 if ! verilator "${flags[@]}" --top-module tb_gcl_tables --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_gcl_tables.sv dv/unit/tx/tb_gcl_tables.sv \
+  rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_gcl_check.sv rtl/ct_gcl_tables.sv dv/unit/tx/tb_gcl_tables.sv \
   >"$obj.build.log" 2>&1; then
   tail -n 20 "$obj.build.log"
   echo "BUILD FAILED"
