@@ -30,7 +30,8 @@ module ct_commit_formal
   logic syncing;
   logic last_done;
   logic last_error;
-  logic last_refused;
+  logic list_refused;
+  logic adv_refused;
   port_mask_t refused_ports;
   logic check;
   logic checking_q;
@@ -67,7 +68,8 @@ module ct_commit_formal
       .syncing_o      (syncing),
       .last_done_o    (last_done),
       .last_error_o   (last_error),
-      .last_refused_o (last_refused),
+      .list_refused_o (list_refused),
+      .adv_refused_o  (adv_refused),
       .refused_ports_o(refused_ports),
       .effective_o    (effective),
       .count_o        (count),
@@ -225,7 +227,9 @@ module ct_commit_formal
         assert (!past_flip_q || !armed);
         assert (!(past_armed_q && !armed) || past_end_q);
         assert (!past_check_q || armed);
-        assert (!(past_refuse_q || past_adv_refuse_q) || (!armed && last_error && last_refused
+        assert (!past_refuse_q || (!armed && last_error && list_refused && !adv_refused
+                && (refused_ports == past_ports_q)));
+        assert (!past_adv_refuse_q || (!armed && last_error && adv_refused && !list_refused
                 && (refused_ports == past_ports_q)));
       end
 
@@ -233,8 +237,10 @@ module ct_commit_formal
       // names its ports
       assert (!check || (u_dut.decide && (adv_over_i == '0)));
       assert (!checking_q || (armed && (u_dut.state_q != 4'd1)));
-      assert (!last_refused || last_error);
-      assert (last_refused == (refused_ports != '0));
+      assert (!(list_refused || adv_refused) || last_error);
+      assert (!(list_refused && adv_refused));
+      assert ((list_refused || adv_refused) == (refused_ports != '0));
+      assert (!armed || !(list_refused || adv_refused || last_error));
 
       // an armed commit ends
       assert (!pending || armed);

@@ -163,8 +163,9 @@ module ct_cfg
   typedef struct packed {
     logic [15:0] reserved_hi;
     port_mask_t  refused_ports;
-    logic [2:0]  reserved_lo;
-    logic        last_refused;
+    logic [1:0]  reserved_lo;
+    logic        adv_refused;
+    logic        list_refused;
     logic        last_error;
     logic        last_done;
     logic        syncing;
@@ -284,7 +285,8 @@ module ct_cfg
   logic commit_syncing;
   logic commit_last_done;
   logic commit_last_error;
-  logic commit_last_refused;
+  logic commit_list_refused;
+  logic commit_adv_refused;
   port_mask_t commit_refused_ports;
   port_mask_t adv_over;
   time_t commit_effective;
@@ -341,7 +343,8 @@ module ct_cfg
     commit_status.syncing       = commit_syncing;
     commit_status.last_done     = commit_last_done;
     commit_status.last_error    = commit_last_error;
-    commit_status.last_refused  = commit_last_refused;
+    commit_status.list_refused  = commit_list_refused;
+    commit_status.adv_refused   = commit_adv_refused;
     commit_status.refused_ports = commit_refused_ports;
 
     cmd                         = '0;
@@ -576,7 +579,8 @@ module ct_cfg
       .syncing_o      (commit_syncing),
       .last_done_o    (commit_last_done),
       .last_error_o   (commit_last_error),
-      .last_refused_o (commit_last_refused),
+      .list_refused_o (commit_list_refused),
+      .adv_refused_o  (commit_adv_refused),
       .refused_ports_o(commit_refused_ports),
       .effective_o    (commit_effective),
       .count_o        (commit_count),

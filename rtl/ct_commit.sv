@@ -29,7 +29,8 @@ module ct_commit
     output logic                       syncing_o,
     output logic                       last_done_o,
     output logic                       last_error_o,
-    output logic                       last_refused_o,
+    output logic                       list_refused_o,
+    output logic                       adv_refused_o,
     output port_mask_t                 refused_ports_o,
     output logic       [TIME_BITS-1:0] effective_o,
     output logic       [   APB_DW-1:0] count_o,
@@ -76,7 +77,8 @@ module ct_commit
   logic sync_req_q, sync_req_d;
   logic last_done_q, last_done_d;
   logic last_error_q, last_error_d;
-  logic last_refused_q, last_refused_d;
+  logic list_refused_q, list_refused_d;
+  logic adv_refused_q, adv_refused_d;
   port_mask_t refused_ports_q, refused_ports_d;
 
   logic flip;
@@ -114,7 +116,8 @@ module ct_commit
     sync_req_d      = 1'b0;
     last_done_d     = last_done_q;
     last_error_d    = last_error_q;
-    last_refused_d  = last_refused_q;
+    list_refused_d  = list_refused_q;
+    adv_refused_d   = adv_refused_q;
     refused_ports_d = refused_ports_q;
     done_o          = 1'b0;
     error_o         = 1'b0;
@@ -125,7 +128,8 @@ module ct_commit
         if (arm_i) begin
           last_done_d     = 1'b0;
           last_error_d    = 1'b0;
-          last_refused_d  = 1'b0;
+          list_refused_d  = 1'b0;
+          adv_refused_d   = 1'b0;
           refused_ports_d = '0;
           state_d         = ST_WAIT_TABLE;
         end
@@ -134,7 +138,7 @@ module ct_commit
           threshold_d = lead_time_q;
           if (adv_over_i != '0) begin
             last_error_d    = 1'b1;
-            last_refused_d  = 1'b1;
+            adv_refused_d   = 1'b1;
             refused_ports_d = adv_over_i;
             error_o         = 1'b1;
             state_d         = ST_IDLE;
@@ -219,7 +223,7 @@ module ct_commit
       state_d = ST_IDLE;
     end else if (refuse_i && armed_o) begin
       last_error_d    = 1'b1;
-      last_refused_d  = 1'b1;
+      list_refused_d  = 1'b1;
       refused_ports_d = refuse_ports_i;
       error_o         = 1'b1;
       state_d         = ST_IDLE;
@@ -240,7 +244,8 @@ module ct_commit
       sync_req_q      <= 1'b0;
       last_done_q     <= 1'b0;
       last_error_q    <= 1'b0;
-      last_refused_q  <= 1'b0;
+      list_refused_q  <= 1'b0;
+      adv_refused_q   <= 1'b0;
       refused_ports_q <= '0;
     end else begin
       state_q         <= state_d;
@@ -255,7 +260,8 @@ module ct_commit
       sync_req_q      <= sync_req_d;
       last_done_q     <= last_done_d;
       last_error_q    <= last_error_d;
-      last_refused_q  <= last_refused_d;
+      list_refused_q  <= list_refused_d;
+      adv_refused_q   <= adv_refused_d;
       refused_ports_q <= refused_ports_d;
     end
   end
@@ -265,7 +271,8 @@ module ct_commit
   assign syncing_o = state_q inside {ST_SETTLE, ST_DRAIN, ST_SYNC};
   assign last_done_o = last_done_q;
   assign last_error_o = last_error_q;
-  assign last_refused_o = last_refused_q;
+  assign list_refused_o = list_refused_q;
+  assign adv_refused_o = adv_refused_q;
   assign refused_ports_o = refused_ports_q;
   assign effective_o = effective_q;
   assign count_o = count_q;
@@ -282,7 +289,8 @@ module ct_commit
   `CT_ASSERT(a_flip_after_check, flip_o |-> !check_busy_i)
   `CT_ASSERT(a_check_arms, check_o |=> armed_o)
   `CT_ASSERT(a_refuse_while_checked, refuse_i |-> check_busy_i)
-  `CT_ASSERT(a_refused_is_error, last_refused_o |-> last_error_o)
+  `CT_ASSERT(a_refused_is_error, (list_refused_o || adv_refused_o) |-> last_error_o)
+  `CT_ASSERT(a_one_refusal, !(list_refused_o && adv_refused_o))
   `CT_ASSERT(a_sync_req_pulse, sync_req_o |=> !sync_req_o)
   `CT_ASSERT(a_sync_req_in_sync, sync_req_o |-> (state_q == ST_SYNC))
   `CT_ASSERT(a_sync_done_expected, sync_done_i |-> (state_q == ST_SYNC))

@@ -98,6 +98,9 @@ module tb_ct_regs_h;
   logic sync_req;
   logic sync_done = 1'b0;
   bit sync_hold = 0;
+  logic check_busy = 1'b0;
+  logic refuse = 1'b0;
+  port_mask_t refuse_ports = '0;
   logic tbl_req_valid;
   tbl_req_t tbl_req;
   logic tbl_req_ready = 1'b0;
@@ -145,9 +148,9 @@ module tb_ct_regs_h;
       .commit_pending_o(),
       .commit_eff_o    (),
       .check_o         (),
-      .check_busy_i    ('0),
-      .refuse_i        (1'b0),
-      .refuse_ports_i  ('0),
+      .check_busy_i    ({NUM_PORTS{check_busy}}),
+      .refuse_i        (refuse),
+      .refuse_ports_i  (refuse_ports),
       .latent_error_i  (1'b0),
       .ver_busy_i     (2'b00),
       .sync_req_o     (sync_req),
@@ -587,18 +590,31 @@ module tb_ct_regs_h;
     apb_write(port_reg(port, "PORT_REL_ADV.NS"), put("PORT_REL_ADV.NS", hdr_adv_max() + 1));
     apb_write(port_reg(port, "PORT_HOLD_ADV.NS"), put("PORT_HOLD_ADV.NS", hdr_adv_max()));
     arm(now + 64'd6000, '0);
-    apb_read(APB_AW'(field_offset["COMMIT_STATUS.REFUSED"]), word);
-    check(get("COMMIT_STATUS.REFUSED", word) == 1, "COMMIT_STATUS.REFUSED");
+    apb_read(APB_AW'(field_offset["COMMIT_STATUS.ADV_REFUSED"]), word);
+    check(get("COMMIT_STATUS.ADV_REFUSED", word) == 1, "COMMIT_STATUS.ADV_REFUSED");
     check(get("COMMIT_STATUS.PORTS", word) == 32'(1 << port), "COMMIT_STATUS.PORTS");
-    check(get("COMMIT_STATUS.ERROR", word) == 1 && get("COMMIT_STATUS.ARMED", word) == 0,
-          "advance refusal is an arm error");
+    check(get("COMMIT_STATUS.ERROR", word) == 1 && get("COMMIT_STATUS.ARMED", word) == 0
+          && get("COMMIT_STATUS.LIST_REFUSED", word) == 0, "advance refusal is an arm error");
     apb_write(port_reg(port, "PORT_REL_ADV.NS"), put("PORT_REL_ADV.NS", hdr_adv_max()));
+
+    // a refusal by the list check while armed
     arm(now + 64'd6000, '0);
-    apb_read(APB_AW'(field_offset["COMMIT_STATUS.REFUSED"]), word);
-    check(get("COMMIT_STATUS.REFUSED", word) == 0 && get("COMMIT_STATUS.PORTS", word) == 0
+    apb_read(APB_AW'(field_offset["COMMIT_STATUS.ADV_REFUSED"]), word);
+    check(get("COMMIT_STATUS.ADV_REFUSED", word) == 0 && get("COMMIT_STATUS.PORTS", word) == 0
           && get("COMMIT_STATUS.ARMED", word) == 1, "advances at the bound arm");
-    wait (flip);
-    repeat (20) @(negedge clk);
+    @(negedge clk);
+    check_busy = 1'b1;
+    @(negedge clk);
+    refuse = 1'b1;
+    refuse_ports = port_mask_t'(1 << port);
+    @(negedge clk);
+    refuse = 1'b0;
+    check_busy = 1'b0;
+    apb_read(APB_AW'(field_offset["COMMIT_STATUS.LIST_REFUSED"]), word);
+    check(get("COMMIT_STATUS.LIST_REFUSED", word) == 1 && get("COMMIT_STATUS.ERROR", word) == 1
+          && get("COMMIT_STATUS.ARMED", word) == 0 && get("COMMIT_STATUS.ADV_REFUSED", word) == 0,
+          "COMMIT_STATUS.LIST_REFUSED");
+    check(get("COMMIT_STATUS.PORTS", word) == 32'(1 << port), "COMMIT_STATUS.PORTS of a list");
 
     free_count = 13'h0a5a;
     apb_read(APB_AW'(field_offset["FREE_CELLS.COUNT"]), word);
