@@ -73,7 +73,6 @@ module ct_gcl_check
   logic [NUM_TC-1:0] next_gates_q;
   ns_t next_dur_q;
   gcl_run_t [NUM_TC-1:0] next_run_q;
-  gcl_run_t [NUM_TC-1:0] run_q;
 
   gcl_entry_t entry;
   ns_t entry_dur;
@@ -122,7 +121,7 @@ module ct_gcl_check
     ram_en_o    = 1'b0;
     ram_we_o    = 1'b0;
     ram_addr_o  = read_index_q;
-    ram_wdata_o = '{run: run_q, entry: entry};
+    ram_wdata_o = '{run: run, entry: entry};
     unique case (state_q)
       ST_SCAN: ram_en_o = free_i && more_q;
       ST_READ: begin
@@ -161,7 +160,6 @@ module ct_gcl_check
       next_gates_q    <= '0;
       next_dur_q      <= '0;
       next_run_q      <= '0;
-      run_q           <= '0;
     end else if (stop_i) begin
       state_q      <= ST_IDLE;
       more_q       <= 1'b0;
@@ -213,7 +211,6 @@ module ct_gcl_check
         end
 
         ST_READ: begin
-          run_q <= run;
           if (free_i) begin
             pending_q <= 1'b1;
             state_q   <= ST_WRITE;
@@ -226,7 +223,7 @@ module ct_gcl_check
           if (free_i) begin
             next_gates_q <= entry.gates;
             next_dur_q   <= entry_dur;
-            next_run_q   <= run_q;
+            next_run_q   <= run;
             index_q      <= index_q - GCL_AW'(1);
             state_q      <= (index_q == '0) ? ST_IDLE : ST_READ;
           end
