@@ -641,7 +641,9 @@ module tb_gcl_tables;
     list = {};
     for (int i = 0; i < GCL_DEPTH; i++) list.push_back(make_entry(32'd1000, 8'($urandom)));
     load_list(6, list, 256_000);
+    expect_check_result(1, 0, '0, "cancel in the first cycle");
     expect_check_result(100, 0, '0, "cancel in the forward pass");
+    expect_check_result(259, 0, '0, "cancel between the passes");
     expect_check_result(500, 0, '0, "cancel in the backward pass");
     expect_check_result(-1, 0, '0, "check after a cancel");
 
@@ -752,7 +754,7 @@ module tb_gcl_tables;
     engines_on = 1'b0;
     repeat (4) @(negedge clk);
     if (reads < 1000 || engine_reads < 10000 || syncs < 20 || run_reads < 10000 || checks < 60
-        || refusals < 10 || cancels < 3) begin
+        || refusals < 10 || cancels < 4) begin
       fail($sformatf("too little activity: %0d run reads, %0d checks, %0d refusals, %0d cancels",
                      run_reads, checks, refusals, cancels));
     end
