@@ -17,14 +17,15 @@ module ct_gcl_engine
     input time_t            commit_eff_i,
     input logic             commit_cancel_i,
     input logic             written_i,
+    input logic             check_busy_i,
 
     input logic [NUM_TC-1:0]              tc_preempt_i,
     input logic [       1:0][WIRE_NS_W:0] busy_ns_i,
 
-    output logic                    rd_en_o,
-    output logic                    rd_bank_o,
-    output logic       [GCL_AW-1:0] rd_addr_o,
-    input  gcl_word_t               rd_data_i,
+    output logic                   rd_en_o,
+    output logic                   rd_bank_o,
+    output logic      [GCL_AW-1:0] rd_addr_o,
+    input  gcl_word_t              rd_data_i,
 
     output logic [NUM_TC-1:0]            gate_o,
     output logic [NUM_TC-1:0][TTC_W-1:0] ttc_o,
@@ -42,8 +43,7 @@ module ct_gcl_engine
 );
 
   localparam int unsigned REM_W = 36;
-  localparam int unsigned SLOTS = 6;
-  localparam int unsigned RUN = 4;
+  localparam int unsigned SLOTS = 8;
   localparam int unsigned OFF_W = 34;
   localparam int unsigned ADV_W = 8;
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
@@ -110,6 +110,13 @@ module ct_gcl_engine
   logic held_q, held_d;
   slot_t seg_q, seg_d;
   off_t seg_dur_q, seg_dur_d;
+  gcl_run_t [NUM_TC-1:0] seg_run_q, seg_run_d;
+
+  // the last segment built, from which the far close is composed: the open run of each class
+  // after it, or at the start of a cycle that has none yet, the head run of the list
+  gcl_run_t [NUM_TC-1:0] front_run_q, front_run_d;
+  logic front_fresh_q, front_fresh_d;
+  logic front_ok_q, front_ok_d;
 
   // old list saved where the commit first changed it, for a cancel
   logic sv_valid_q, sv_valid_d;
@@ -121,7 +128,11 @@ module ct_gcl_engine
   off_t sv_cyc_q, sv_cyc_d;
   slot_t sv_seg_q, sv_seg_d;
   off_t sv_seg_dur_q, sv_seg_dur_d;
+  gcl_run_t [NUM_TC-1:0] sv_seg_run_q, sv_seg_run_d;
   logic sv_hold_q, sv_hold_d;
+  gcl_run_t [NUM_TC-1:0] sv_front_run_q, sv_front_run_d;
+  logic sv_front_fresh_q, sv_front_fresh_d;
+  logic sv_front_ok_q, sv_front_ok_d;
   window_t shadow_q, shadow_d;
   window_t shadow_now;
 
@@ -150,6 +161,7 @@ module ct_gcl_engine
   logic phase_start;
   logic phase_abort;
   logic phase_busy;
+  logic phase_found;
   logic phase_ready;
   logic phase_rd_en;
   logic [GCL_AW-1:0] phase_rd_addr;
@@ -161,11 +173,36 @@ module ct_gcl_engine
 
   // effective time as a countdown
   rem_t eff_rem_q;
+  logic eff_counted;
   logic eff_known;
   logic eff_valid;
   logic blind_q;
   logic capture;
   rem_t eff_from_cycle;
+
+  // head runs of the lists and the far close
+  logic spare;
+  logic head_rd_en;
+  logic head_rd_bank;
+  logic [GCL_AW-1:0] head_rd_addr;
+  logic join_now;
+  logic list_drop;
+  logic admin_want;
+  logic admin_drop;
+  logic head_ok;
+  gcl_run_t [NUM_TC-1:0] head_run;
+  logic [NUM_TC-1:0] head_full;
+  logic admin_ok;
+  gcl_run_t [NUM_TC-1:0] admin_run;
+  logic [NUM_TC-1:0] admin_full;
+  logic pend_seen;
+  logic pend_ready;
+  logic end_now;
+  logic far_kill;
+  logic far_ready;
+  logic far_valid;
+  gcl_run_t [NUM_TC-1:0] far;
+  gcl_run_t [NUM_TC-1:0] front_from;
 
   sched_cfg_t oper_cfg;
   // the admin advances are not used before they become operational
@@ -218,9 +255,12 @@ module ct_gcl_engine
       .pending_i(commit_pending_i),
       .eff_i    (commit_eff_i),
       .rem_o    (eff_rem_q),
-      .valid_o  (eff_known)
+      .valid_o  (eff_counted)
   );
 
+  // while the port's list is under check its run values are being written, so the effective
+  // time is held back until the check ends
+  assign eff_known = eff_counted && !check_busy_i;
   assign eff_valid = eff_known && !commit_cancel_i;
 
   // A step leaves the effective time unknown for a few cycles, and it can fall inside the
@@ -239,15 +279,29 @@ module ct_gcl_engine
   assign ext_eff = active ? off_t'(ext_q) : '0;
   assign last_entry = !active || (GCL_LEN_W'(idx_q) == len_q - GCL_LEN_W'(1))
       || (len_q > GCL_LEN_W'(GCL_DEPTH) && idx_q == '1);
-  assign entry = active ? rd_data_i.entry : '{op: GCL_SET_GATES, gates: '1, interval: 32'h8000_0000};
+  assign entry = active ? rd_data_i.entry : '{
+          op: GCL_SET_GATES,
+          gates: '1,
+          interval: 32'h8000_0000
+      };
   assign eff_from_cycle = eff_rem_q - (gen_rem_q - rem_t'(off_q));
   assign eff_diff = eff_rem_q - gen_rem_q;
 
-  // the walk of a resume owns the read port while it runs
+  // The walk of a resume owns the read port while it runs. Head runs are read in the
+  // cycles that the builder and the walk leave free.
   assign gen_rd = (gen_q == G_READ) && active && !phase_busy;
-  assign rd_en_o = gen_rd || phase_rd_en;
-  assign rd_bank_o = bank_q;
-  assign rd_addr_o = phase_busy ? phase_rd_addr : idx_q;
+  assign spare = !gen_rd && !phase_rd_en;
+  assign rd_en_o = gen_rd || phase_rd_en || head_rd_en;
+  assign rd_bank_o = head_rd_en ? head_rd_bank : bank_q;
+  always_comb begin
+    if (head_rd_en) begin
+      rd_addr_o = head_rd_addr;
+    end else if (phase_busy) begin
+      rd_addr_o = phase_rd_addr;
+    end else begin
+      rd_addr_o = idx_q;
+    end
+  end
 
   // window occupancy and the countdowns at this cycle's now
   always_comb begin
@@ -310,52 +364,67 @@ module ct_gcl_engine
     logic use_old;
     logic resume_active;
 
-    gen_d        = gen_q;
-    gen_rem_d    = gen_rem_q - rem_t'(adv);
-    bank_d       = bank_q;
-    len_d        = len_q;
-    cycle_d      = cycle_q;
-    ext_d        = ext_q;
-    base_d       = base_q;
-    base_old_d   = base_old_q;
-    idx_d        = idx_q;
-    off_d        = off_q;
-    cyc_len_d    = cyc_len_q;
-    span_d       = span_q;
-    eff_end_d    = eff_end_q;
-    hold_d       = hold_q;
-    joined_d     = joined_q;
-    captured_d   = captured_q && commit_pending_i;
-    held_d       = held_q && (first_now == '0);
-    seg_d        = seg_q;
-    seg_dur_d    = seg_dur_q;
-    sv_valid_d   = sv_valid_q;
-    sv_gen_d     = sv_gen_q;
-    sv_rem_d     = sv_rem_now;
-    sv_idx_d     = sv_idx_q;
-    sv_off_d     = sv_off_q;
-    sv_cyc_d     = sv_cyc_q;
-    sv_seg_d     = sv_seg_q;
-    sv_seg_dur_d = sv_seg_dur_q;
-    sv_hold_d    = sv_hold_q;
-    push         = 1'b0;
-    cycle_end    = 1'b0;
-    save         = 1'b0;
-    save_nominal = 1'b0;
-    phase_start  = 1'b0;
-    phase_abort  = 1'b0;
-    slot_d       = slot_now;
+    gen_d            = gen_q;
+    gen_rem_d        = gen_rem_q - rem_t'(adv);
+    bank_d           = bank_q;
+    len_d            = len_q;
+    cycle_d          = cycle_q;
+    ext_d            = ext_q;
+    base_d           = base_q;
+    base_old_d       = base_old_q;
+    idx_d            = idx_q;
+    off_d            = off_q;
+    cyc_len_d        = cyc_len_q;
+    span_d           = span_q;
+    eff_end_d        = eff_end_q;
+    hold_d           = hold_q;
+    joined_d         = joined_q;
+    captured_d       = captured_q && commit_pending_i;
+    held_d           = held_q && (first_now == '0);
+    seg_d            = seg_q;
+    seg_dur_d        = seg_dur_q;
+    seg_run_d        = seg_run_q;
+    front_run_d      = front_run_q;
+    front_fresh_d    = front_fresh_q;
+    front_ok_d       = front_ok_q;
+    sv_valid_d       = sv_valid_q;
+    sv_gen_d         = sv_gen_q;
+    sv_rem_d         = sv_rem_now;
+    sv_idx_d         = sv_idx_q;
+    sv_off_d         = sv_off_q;
+    sv_cyc_d         = sv_cyc_q;
+    sv_seg_d         = sv_seg_q;
+    sv_seg_dur_d     = sv_seg_dur_q;
+    sv_seg_run_d     = sv_seg_run_q;
+    sv_hold_d        = sv_hold_q;
+    sv_front_run_d   = sv_front_run_q;
+    sv_front_fresh_d = sv_front_fresh_q;
+    sv_front_ok_d    = sv_front_ok_q;
+    push             = 1'b0;
+    cycle_end        = 1'b0;
+    save             = 1'b0;
+    save_nominal     = 1'b0;
+    phase_start      = 1'b0;
+    phase_abort      = 1'b0;
+    slot_d           = slot_now;
+
+    // the entry in force at a resume, as the walk finds it
+    if (phase_found) begin
+      seg_run_d = rd_data_i.run;
+    end
 
     // generator, held for a cycle while a commit, a cancel or a resume takes over
     if (!stall) begin
       unique case (gen_q)
         G_CYCLE: begin
-          off_d     = '0;
-          idx_d     = '0;
-          eff_end_d = 1'b0;
-          cyc_len_d = cycle_eff;
-          span_d    = cycle_eff;
-          gen_d     = G_READ;
+          off_d         = '0;
+          idx_d         = '0;
+          eff_end_d     = 1'b0;
+          front_fresh_d = 1'b1;
+          front_ok_d    = 1'b1;
+          cyc_len_d     = cycle_eff;
+          span_d        = cycle_eff;
+          gen_d         = G_READ;
           if (eff_valid && written_i && !joined_q) begin
             if (eff_rem_q <= gen_rem_q) begin
               gen_d = G_END;
@@ -376,12 +445,15 @@ module ct_gcl_engine
         end
         G_DATA: begin
           seg_d.gates = entry.gates;
+          seg_run_d   = active ? rd_data_i.run : '0;
           unique case (entry.op)
             GCL_SET_AND_HOLD: seg_d.hold = 1'b1;
             GCL_SET_AND_RELEASE: seg_d.hold = 1'b0;
             default: seg_d.hold = hold_q;
           endcase
-          if (last_entry || off_t'(entry.interval) > span_q - off_q) begin
+          // the segment that reaches the nominal cycle end is the last, and a stretch
+          // extends it to the effective time
+          if (last_entry || off_t'(entry.interval) >= cycle_eff - off_q) begin
             seg_dur_d = span_q - off_q;
           end else begin
             seg_dur_d = off_t'(entry.interval);
@@ -396,6 +468,9 @@ module ct_gcl_engine
             if (push) begin
               gen_rem_d = gen_rem_q - rem_t'(adv) + rem_t'(dur);
               hold_d = seg_q.hold;
+              front_run_d = seg_run_q;
+              front_fresh_d = 1'b0;
+              front_ok_d = 1'b1;
             end
             cycle_end = last_entry || off_next >= cyc_len_q;
             gen_d = cycle_end ? G_END : G_READ;
@@ -411,7 +486,17 @@ module ct_gcl_engine
               sv_cyc_d     = cycle_eff;
               sv_seg_d     = seg_q;
               sv_seg_dur_d = '0;
+              sv_seg_run_d = seg_run_q;
               sv_hold_d    = (dur_nom != '0) ? seg_q.hold : hold_q;
+              if (dur_nom != '0) begin
+                sv_front_run_d   = seg_run_q;
+                sv_front_fresh_d = 1'b0;
+                sv_front_ok_d    = 1'b1;
+              end else begin
+                sv_front_run_d   = front_run_q;
+                sv_front_fresh_d = front_fresh_q;
+                sv_front_ok_d    = front_ok_q;
+              end
             end
           end
         end
@@ -419,11 +504,14 @@ module ct_gcl_engine
           gen_d = G_CYCLE;
           if (eff_end_q) begin
             if (!sv_valid_q) begin
-              save      = 1'b1;
-              sv_gen_d  = G_CYCLE;
-              sv_rem_d  = gen_rem_q - rem_t'(adv);
-              sv_cyc_d  = cycle_eff;
-              sv_hold_d = hold_q;
+              save             = 1'b1;
+              sv_gen_d         = G_CYCLE;
+              sv_rem_d         = gen_rem_q - rem_t'(adv);
+              sv_cyc_d         = cycle_eff;
+              sv_hold_d        = hold_q;
+              sv_front_run_d   = front_run_q;
+              sv_front_fresh_d = front_fresh_q;
+              sv_front_ok_d    = front_ok_q;
             end
             joined_d   = 1'b1;
             base_old_d = base_q;
@@ -456,16 +544,22 @@ module ct_gcl_engine
     if (capture) begin
       captured_d = 1'b1;
       if (eff_rem_q < gen_rem_q) begin
+        // A generator about to take the data of its read goes back to the read, because the
+        // read port serves others before a cancel could restore it.
         if (!sv_valid_q) begin
-          save         = 1'b1;
-          sv_gen_d     = gen_q;
-          sv_rem_d     = gen_rem_q - rem_t'(adv);
-          sv_idx_d     = idx_q;
-          sv_off_d     = off_q;
-          sv_cyc_d     = cyc_len_q;
-          sv_seg_d     = seg_q;
-          sv_seg_dur_d = seg_dur_q;
-          sv_hold_d    = hold_q;
+          save             = 1'b1;
+          sv_gen_d         = (gen_q == G_DATA) ? G_READ : gen_q;
+          sv_rem_d         = gen_rem_q - rem_t'(adv);
+          sv_idx_d         = idx_q;
+          sv_off_d         = off_q;
+          sv_cyc_d         = cyc_len_q;
+          sv_seg_d         = seg_q;
+          sv_seg_dur_d     = seg_dur_q;
+          sv_seg_run_d     = seg_run_q;
+          sv_hold_d        = hold_q;
+          sv_front_run_d   = front_run_q;
+          sv_front_fresh_d = front_fresh_q;
+          sv_front_ok_d    = front_ok_q;
         end
         phase_abort = gen_q == G_RESUME;
         gen_rem_d   = eff_rem_q - rem_t'(adv);
@@ -514,17 +608,21 @@ module ct_gcl_engine
         base_d   = base_old_q;
       end
       if (sv_valid_q) begin
-        slot_d    = shadow_d;
-        gen_d     = sv_gen_q;
-        gen_rem_d = sv_rem_now;
-        idx_d     = sv_idx_q;
-        off_d     = sv_off_q;
-        cyc_len_d = sv_cyc_q;
-        span_d    = sv_cyc_q;
-        seg_d     = sv_seg_q;
-        seg_dur_d = sv_seg_dur_q;
-        hold_d    = sv_hold_q;
-        held_d    = 1'b0;
+        slot_d        = shadow_d;
+        gen_d         = sv_gen_q;
+        gen_rem_d     = sv_rem_now;
+        idx_d         = sv_idx_q;
+        off_d         = sv_off_q;
+        cyc_len_d     = sv_cyc_q;
+        span_d        = sv_cyc_q;
+        seg_d         = sv_seg_q;
+        seg_dur_d     = sv_seg_dur_q;
+        seg_run_d     = sv_seg_run_q;
+        hold_d        = sv_hold_q;
+        held_d        = 1'b0;
+        front_run_d   = sv_front_run_q;
+        front_fresh_d = sv_front_fresh_q;
+        front_ok_d    = sv_front_ok_q;
       end else if (eff_end_q) begin
         cyc_len_d = cycle_eff;
         span_d    = cycle_eff;
@@ -557,6 +655,8 @@ module ct_gcl_engine
       end
       resume_active = (len_d != '0) && (cycle_d != '0);
       slot_d = '0;
+      front_fresh_d = 1'b0;
+      front_ok_d = 1'b0;
       if (resume_active) begin
         phase_start = 1'b1;
         held_d = 1'b1;
@@ -589,67 +689,83 @@ module ct_gcl_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q       <= '0;
-      gen_q        <= G_CYCLE;
-      gen_rem_q    <= '0;
-      bank_q       <= 1'b0;
-      len_q        <= '0;
-      cycle_q      <= '0;
-      ext_q        <= '0;
-      base_q       <= '0;
-      base_old_q   <= '0;
-      idx_q        <= '0;
-      off_q        <= '0;
-      cyc_len_q    <= '0;
-      span_q       <= '0;
-      eff_end_q    <= 1'b0;
-      hold_q       <= 1'b0;
-      joined_q     <= 1'b0;
-      captured_q   <= 1'b0;
-      held_q       <= 1'b0;
-      seg_q        <= '0;
-      seg_dur_q    <= '0;
-      sv_valid_q   <= 1'b0;
-      sv_gen_q     <= G_CYCLE;
-      sv_rem_q     <= '0;
-      sv_idx_q     <= '0;
-      sv_off_q     <= '0;
-      sv_cyc_q     <= '0;
-      sv_seg_q     <= '0;
-      sv_seg_dur_q <= '0;
-      sv_hold_q    <= 1'b0;
-      shadow_q     <= '0;
+      slot_q           <= '0;
+      gen_q            <= G_CYCLE;
+      gen_rem_q        <= '0;
+      bank_q           <= 1'b0;
+      len_q            <= '0;
+      cycle_q          <= '0;
+      ext_q            <= '0;
+      base_q           <= '0;
+      base_old_q       <= '0;
+      idx_q            <= '0;
+      off_q            <= '0;
+      cyc_len_q        <= '0;
+      span_q           <= '0;
+      eff_end_q        <= 1'b0;
+      hold_q           <= 1'b0;
+      joined_q         <= 1'b0;
+      captured_q       <= 1'b0;
+      held_q           <= 1'b0;
+      seg_q            <= '0;
+      seg_dur_q        <= '0;
+      seg_run_q        <= '0;
+      front_run_q      <= '0;
+      front_fresh_q    <= 1'b0;
+      front_ok_q       <= 1'b0;
+      sv_valid_q       <= 1'b0;
+      sv_gen_q         <= G_CYCLE;
+      sv_rem_q         <= '0;
+      sv_idx_q         <= '0;
+      sv_off_q         <= '0;
+      sv_cyc_q         <= '0;
+      sv_seg_q         <= '0;
+      sv_seg_dur_q     <= '0;
+      sv_seg_run_q     <= '0;
+      sv_hold_q        <= 1'b0;
+      sv_front_run_q   <= '0;
+      sv_front_fresh_q <= 1'b0;
+      sv_front_ok_q    <= 1'b0;
+      shadow_q         <= '0;
     end else begin
-      slot_q       <= slot_d;
-      gen_q        <= gen_d;
-      gen_rem_q    <= gen_rem_d;
-      bank_q       <= bank_d;
-      len_q        <= len_d;
-      cycle_q      <= cycle_d;
-      ext_q        <= ext_d;
-      base_q       <= base_d;
-      base_old_q   <= base_old_d;
-      idx_q        <= idx_d;
-      off_q        <= off_d;
-      cyc_len_q    <= cyc_len_d;
-      span_q       <= span_d;
-      eff_end_q    <= eff_end_d;
-      hold_q       <= hold_d;
-      joined_q     <= joined_d;
-      captured_q   <= captured_d;
-      held_q       <= held_d;
-      seg_q        <= seg_d;
-      seg_dur_q    <= seg_dur_d;
-      sv_valid_q   <= sv_valid_d;
-      sv_gen_q     <= sv_gen_d;
-      sv_rem_q     <= sv_rem_d;
-      sv_idx_q     <= sv_idx_d;
-      sv_off_q     <= sv_off_d;
-      sv_cyc_q     <= sv_cyc_d;
-      sv_seg_q     <= sv_seg_d;
-      sv_seg_dur_q <= sv_seg_dur_d;
-      sv_hold_q    <= sv_hold_d;
-      shadow_q     <= shadow_d;
+      slot_q           <= slot_d;
+      gen_q            <= gen_d;
+      gen_rem_q        <= gen_rem_d;
+      bank_q           <= bank_d;
+      len_q            <= len_d;
+      cycle_q          <= cycle_d;
+      ext_q            <= ext_d;
+      base_q           <= base_d;
+      base_old_q       <= base_old_d;
+      idx_q            <= idx_d;
+      off_q            <= off_d;
+      cyc_len_q        <= cyc_len_d;
+      span_q           <= span_d;
+      eff_end_q        <= eff_end_d;
+      hold_q           <= hold_d;
+      joined_q         <= joined_d;
+      captured_q       <= captured_d;
+      held_q           <= held_d;
+      seg_q            <= seg_d;
+      seg_dur_q        <= seg_dur_d;
+      seg_run_q        <= seg_run_d;
+      front_run_q      <= front_run_d;
+      front_fresh_q    <= front_fresh_d;
+      front_ok_q       <= front_ok_d;
+      sv_valid_q       <= sv_valid_d;
+      sv_gen_q         <= sv_gen_d;
+      sv_rem_q         <= sv_rem_d;
+      sv_idx_q         <= sv_idx_d;
+      sv_off_q         <= sv_off_d;
+      sv_cyc_q         <= sv_cyc_d;
+      sv_seg_q         <= sv_seg_d;
+      sv_seg_dur_q     <= sv_seg_dur_d;
+      sv_seg_run_q     <= sv_seg_run_d;
+      sv_hold_q        <= sv_hold_d;
+      sv_front_run_q   <= sv_front_run_d;
+      sv_front_fresh_q <= sv_front_fresh_d;
+      sv_front_ok_q    <= sv_front_ok_d;
+      shadow_q         <= shadow_d;
     end
   end
 
@@ -669,6 +785,7 @@ module ct_gcl_engine
       .rd_addr_o(phase_rd_addr),
       .rd_data_i(rd_data_i.entry),
       .busy_o   (phase_busy),
+      .found_o  (phase_found),
       .ready_o  (phase_ready),
       .index_o  (phase_index),
       .gates_o  (phase_gates),
@@ -677,10 +794,80 @@ module ct_gcl_engine
       .rest_o   (phase_rest)
   );
 
+  // head runs of the list in force and of the admin list
+  assign join_now = (gen_q == G_END) && eff_end_q && !stall;
+  assign list_drop = !join_now && !(flip_i && !written_i)
+      && (bank_d != bank_q || len_d != len_q || cycle_d != cycle_q);
+  assign admin_want = commit_pending_i && written_i && !joined_q && eff_valid;
+  assign admin_drop = !commit_pending_i || commit_cancel_i || flip_i;
+
+  ct_gcl_head u_head (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .spare_i      (spare),
+      .list_bank_i  (bank_q),
+      .list_len_i   (len_q),
+      .list_cycle_i (cycle_q),
+      .list_drop_i  (list_drop),
+      .list_join_i  (join_now),
+      .admin_bank_i (!ver_i),
+      .admin_len_i  (admin_cfg.gcl_len),
+      .admin_cycle_i(admin_cfg.cycle_time),
+      .admin_want_i (admin_want),
+      .admin_drop_i (admin_drop),
+      .rd_en_o      (head_rd_en),
+      .rd_bank_o    (head_rd_bank),
+      .rd_addr_o    (head_rd_addr),
+      .rd_data_i    (rd_data_i),
+      .head_ok_o    (head_ok),
+      .head_o       (head_run),
+      .head_full_o  (head_full),
+      .admin_ok_o   (admin_ok),
+      .admin_head_o (admin_run),
+      .admin_full_o (admin_full)
+  );
+
+  // A commit of this list counts from the cycle its effective time is known, which is also
+  // the cycle the builder captures it, and everything composed before is dropped then.
+  assign pend_seen = commit_pending_i && written_i && !joined_q && eff_valid;
+  assign pend_ready = pend_seen && captured_q;
+  assign end_now = eff_end_q && !joined_q;
+
+  assign far_kill = capture || cancel || resume;
+  assign far_ready = front_ok_q && (gen_q != G_RESUME) && head_ok && (pend_seen == pend_ready)
+      && (!end_now || pend_ready) && (!pend_ready || admin_ok);
+  assign front_from = front_fresh_q ? head_run : front_run_q;
+
+  ct_gcl_far #(
+      .REM_W(REM_W),
+      .OFF_W(OFF_W),
+      .ADV_W(ADV_W)
+  ) u_far (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .adv_i       (adv),
+      .kill_i      (far_kill),
+      .ready_i     (far_ready),
+      .front_i     (gen_rem_q),
+      .mid_i       (gen_q inside {G_READ, G_DATA, G_PUSH}),
+      .offset_i    (off_q),
+      .length_i    (cyc_len_q),
+      .cycle_i     (cycle_eff),
+      .eff_i       (eff_rem_q),
+      .end_i       (end_now),
+      .pend_i      (pend_ready),
+      .run_i       (front_from),
+      .head_i      (head_run),
+      .head_full_i (head_full),
+      .admin_head_i(admin_run),
+      .admin_full_i(admin_full),
+      .valid_o     (far_valid),
+      .far_o       (far)
+  );
+
   // gates at this cycle's now, closes and hold measured from the previous one
   ct_gcl_eval #(
       .SLOTS(SLOTS),
-      .RUN  (RUN),
       .REM_W(REM_W),
       .TTC_W(TTC_W)
   ) u_eval (
@@ -690,6 +877,8 @@ module ct_gcl_engine
       .first_i     (first_now),
       .freeze_i    (phase_start),
       .blind_i     (blind_q),
+      .far_valid_i (far_valid),
+      .far_i       (far),
       .hold_adv_i  (oper_cfg.hold_adv),
       .rel_adv_i   (oper_cfg.rel_adv),
       .tc_preempt_i(tc_preempt_i),
@@ -708,7 +897,7 @@ module ct_gcl_engine
   assign seg_first_o = off_q == '0;
   assign seg_last_o = cycle_end;
   assign list_resume_o = resume;
-  assign list_join_o = (gen_q == G_END) && eff_end_q && !stall;
+  assign list_join_o = join_now;
 
   `CT_ASSERT(a_slots_packed, slot_q[SLOTS-1].valid |-> slot_q[0].valid)
   `CT_ASSERT(a_window_kept, slot_q[0].valid |=> slot_q[0].valid)
@@ -717,6 +906,9 @@ module ct_gcl_engine
   `CT_ASSERT(a_walk_only_in_resume, phase_busy |-> (gen_q == G_RESUME))
   `CT_ASSERT(a_resume_has_phase, (gen_q == G_RESUME) |-> (phase_busy || phase_ready))
   `CT_ASSERT(a_joined_saved, joined_q |-> sv_valid_q)
+  `CT_ASSERT(a_one_reader, !(head_rd_en && (gen_rd || phase_rd_en)))
+  `CT_COVER(c_far_through_commit, far_valid && end_now)
+  `CT_COVER(c_far_after_cancel, $past(cancel) && far_valid)
   `CT_ASSERT(
       a_cancel_in_hold,
       (cancel_resume && sv_gen_q == G_RESUME) |-> (sv_rem_now > 0 && sv_rem_now <= rem_t'(RESUME_LEAD_NS)))

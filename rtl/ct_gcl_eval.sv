@@ -3,22 +3,23 @@
 module ct_gcl_eval
   import ct_pkg::*;
 #(
-    parameter int unsigned SLOTS = 6,
-    parameter int unsigned RUN   = 4,
+    parameter int unsigned SLOTS = 8,
     parameter int unsigned REM_W = 36,
     parameter int unsigned TTC_W = 20
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [     SLOTS-1:0][NUM_TC+REM_W+1:0] slots_i,
-    input logic [           1:0]                   first_i,
-    input logic                                    freeze_i,
-    input logic                                    blind_i,
-    input logic [HOLD_ADV_W-1:0]                   hold_adv_i,
-    input logic [HOLD_ADV_W-1:0]                   rel_adv_i,
-    input logic [    NUM_TC-1:0]                   tc_preempt_i,
-    input logic [           1:0][     WIRE_NS_W:0] busy_ns_i,
+    input logic     [     SLOTS-1:0][NUM_TC+REM_W+1:0] slots_i,
+    input logic     [           1:0]                   first_i,
+    input logic                                        freeze_i,
+    input logic                                        blind_i,
+    input logic                                        far_valid_i,
+    input gcl_run_t [    NUM_TC-1:0]                   far_i,
+    input logic     [HOLD_ADV_W-1:0]                   hold_adv_i,
+    input logic     [HOLD_ADV_W-1:0]                   rel_adv_i,
+    input logic     [    NUM_TC-1:0]                   tc_preempt_i,
+    input logic     [           1:0][     WIRE_NS_W:0] busy_ns_i,
 
     output logic [NUM_TC-1:0]            gate_o,
     output logic [NUM_TC-1:0][TTC_W-1:0] ttc_o,
@@ -30,10 +31,12 @@ module ct_gcl_eval
   // the first check of a frame chosen at an opening is based on the block time before it,
   // which a normal advance puts at most this far below the look-ahead time
   localparam int unsigned LEAD_SLACK_NS = 4;
-  localparam logic [TTC_W-1:0] TTC_MAX = '1;
   localparam int unsigned IDX_W = $clog2(SLOTS);
+  localparam int unsigned BASE_W = WIRE_NS_W + 2;
+  localparam gcl_run_t RUN_MAX = '1;
 
   typedef logic signed [REM_W-1:0] rem_t;
+  typedef logic signed [BASE_W-1:0] base_t;
 
   // the engine's window, in the same layout
   typedef struct packed {
@@ -47,15 +50,22 @@ module ct_gcl_eval
   logic [SLOTS-1:0] valid;
   logic [SLOTS-1:0][NUM_TC-1:0] gates;
   logic [SLOTS-1:0] hold;
-  logic [SLOTS-1:0][REM_W-1:0] rem;
+  gcl_run_t [SLOTS-1:0] ends;
 
+  // slot ends as closes, which saturate like the far close
   always_comb begin
     slots = slots_i;
     for (int slot = 0; slot < SLOTS; slot++) begin
       valid[slot] = slots[slot].valid;
       gates[slot] = slots[slot].gates;
       hold[slot]  = slots[slot].hold;
-      rem[slot]   = slots[slot].rem;
+      if (slots[slot].rem <= 0) begin
+        ends[slot] = '0;
+      end else if (slots[slot].rem >= rem_t'(RUN_MAX)) begin
+        ends[slot] = RUN_MAX;
+      end else begin
+        ends[slot] = GCL_RUN_W'(slots[slot].rem);
+      end
     end
   end
 
@@ -66,28 +76,24 @@ module ct_gcl_eval
   logic hold_d;
   logic [IDX_W-1:0] first_slot;
 
-  function automatic logic [TTC_W-1:0] saturate(input rem_t value);
-    if (value <= 0) begin
-      return '0;
-    end else if (value >= rem_t'(TTC_MAX)) begin
-      return TTC_MAX;
-    end
-    return TTC_W'(value);
-  endfunction
-
-  // end of the unbroken open run of a class from slot first, over at most RUN slots
-  function automatic rem_t run_end(input int unsigned first, input tc_t tc);
-    rem_t value;
-    logic open;
-    value = '0;
-    open  = 1'b1;
+  // End of the open run of a class from slot first. When the class is open in every slot up
+  // to the last one built, the run goes on to the far close.
+  function automatic gcl_run_t run_end(input int unsigned first, input tc_t tc);
+    gcl_run_t value;
+    logic through;
+    value   = '0;
+    through = 1'b1;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (slot >= first && slot < first + RUN) begin
-        open = open && valid[slot] && gates[slot][tc];
-        if (open) begin
-          value = rem_t'(rem[slot]);
+      if (slot >= first && valid[slot]) begin
+        if (through && gates[slot][tc]) begin
+          value = ends[slot];
+        end else begin
+          through = 1'b0;
         end
       end
+    end
+    if (through && far_valid_i) begin
+      value = far_i[tc];
     end
     return value;
   endfunction
@@ -98,10 +104,10 @@ module ct_gcl_eval
     logic value;
     found = 1'b0;
     value = 1'b0;
-    for (int unsigned slot = 0; slot < RUN; slot++) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (!found && valid[slot]) begin
         value = hold[slot];
-        if (rem_t'(rem[slot]) > rem_t'(advance)) begin
+        if (ends[slot] > GCL_RUN_W'(advance)) begin
           found = 1'b1;
         end
       end
@@ -113,20 +119,20 @@ module ct_gcl_eval
     logic found;
     int unsigned ahead_first;
     logic [NUM_TC-1:0] opens;
-    rem_t opening;
-    rem_t ahead_end;
-    rem_t ahead_base;
+    base_t opening;
+    base_t ahead_base;
+    base_t ahead_room;
 
     first_slot = IDX_W'(first_i);
     gate_d = valid[first_slot] ? gates[first_slot] : '0;
     for (int tc = 0; tc < NUM_TC; tc++) begin
-      ttc_d[tc] = saturate(run_end(int'(first_i), tc_t'(tc)));
+      ttc_d[tc] = TTC_W'(run_end(int'(first_i), tc_t'(tc)));
     end
 
     found = 1'b0;
     ahead_first = SLOTS - 1;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (!found && valid[slot] && rem_t'(rem[slot]) > rem_t'(EGRESS_LEAD_NS)) begin
+      if (!found && valid[slot] && ends[slot] > GCL_RUN_W'(EGRESS_LEAD_NS)) begin
         found = 1'b1;
         ahead_first = slot;
       end
@@ -136,7 +142,7 @@ module ct_gcl_eval
     for (int unsigned slot = 1; slot < SLOTS; slot++) begin
       if (slot == ahead_first && valid[slot-1]) begin
         opens   = ~gates[slot-1];
-        opening = rem_t'(rem[slot-1]) - rem_t'(1);
+        opening = base_t'(ends[slot-1]) - base_t'(1);
       end
     end
 
@@ -145,15 +151,15 @@ module ct_gcl_eval
     // is latest, so a chosen frame still passes its start check when its turn comes.
     for (int tc = 0; tc < NUM_TC; tc++) begin
       gate_ahead_d[tc] = found && gates[ahead_first][tc];
-      ahead_end = run_end(ahead_first, tc_t'(tc));
-      ahead_base = rem_t'(EGRESS_LEAD_NS) - rem_t'(LEAD_SLACK_NS);
+      ahead_base = base_t'(EGRESS_LEAD_NS) - base_t'(LEAD_SLACK_NS);
       if (opens[tc] && opening > ahead_base) begin
         ahead_base = opening;
       end
-      if (rem_t'(busy_ns_i[tc_preempt_i[tc]]) > ahead_base) begin
-        ahead_base = rem_t'(busy_ns_i[tc_preempt_i[tc]]);
+      if (base_t'(busy_ns_i[tc_preempt_i[tc]]) > ahead_base) begin
+        ahead_base = base_t'(busy_ns_i[tc_preempt_i[tc]]);
       end
-      ttc_ahead_d[tc] = gate_ahead_d[tc] ? saturate(ahead_end - ahead_base) : '0;
+      ahead_room = base_t'(run_end(ahead_first, tc_t'(tc))) - ahead_base;
+      ttc_ahead_d[tc] = (gate_ahead_d[tc] && ahead_room > 0) ? TTC_W'(ahead_room) : '0;
     end
 
     if (hold_adv_i >= rel_adv_i) begin
@@ -169,9 +175,9 @@ module ct_gcl_eval
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_o       <= '1;
-      ttc_o        <= '1;
+      ttc_o        <= {NUM_TC{TTC_W'(RUN_MAX)}};
       gate_ahead_o <= '1;
-      ttc_ahead_o  <= '1;
+      ttc_ahead_o  <= {NUM_TC{TTC_W'(RUN_MAX)}};
       hold_o       <= 1'b0;
     end else if (freeze_i) begin
       ttc_o       <= '0;
@@ -192,5 +198,9 @@ module ct_gcl_eval
   end
 
   `CT_ASSERT_KNOWN(a_outputs_known, {gate_o, hold_o})
+  for (genvar tc = 0; tc < NUM_TC; tc++) begin : g_check
+    `CT_ASSERT(a_close_saturates,
+               ttc_o[tc] <= TTC_W'(RUN_MAX) && ttc_ahead_o[tc] <= TTC_W'(RUN_MAX))
+  end
 
 endmodule

@@ -22,6 +22,7 @@ module ct_gcl_phase
     input  gcl_entry_t              rd_data_i,
 
     output logic              busy_o,
+    output logic              found_o,
     output logic              ready_o,
     output logic [GCL_AW-1:0] index_o,
     output logic [NUM_TC-1:0] gates_o,
@@ -208,6 +209,7 @@ module ct_gcl_phase
   assign rd_addr_o = (state_q == ST_PREPARE) ? '0 : index_q + 1'b1;
 
   assign busy_o    = state_q != ST_IDLE;
+  assign found_o   = (state_q == ST_WALK) && found;
   assign ready_o   = ready_q;
   assign index_o   = index_q;
   assign gates_o   = gates_q;

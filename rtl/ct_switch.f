@@ -32,6 +32,8 @@ rtl/ct_queue_mgr.sv
 rtl/ct_gcl_phase.sv
 rtl/ct_gcl_eval.sv
 rtl/ct_gcl_countdown.sv
+rtl/ct_gcl_head.sv
+rtl/ct_gcl_far.sv
 rtl/ct_gcl_engine.sv
 rtl/ct_gcl_window.sv
 rtl/ct_gcl_tables.sv

@@ -53,7 +53,7 @@ done
 
 obj="$build/gcl"
 if ! verilator "${flags[@]}" --top-module tb_gcl_engine --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_engine.sv dv/unit/tx/tb_gcl_engine.sv \
+  rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_head.sv rtl/ct_gcl_far.sv rtl/ct_gcl_engine.sv dv/unit/tx/tb_gcl_engine.sv \
   >"$obj.build.log" 2>&1; then
   tail -n 20 "$obj.build.log"
   echo "BUILD FAILED"
@@ -82,7 +82,7 @@ done
 for port in "${ports[@]}"; do
   obj="$build/port$port"
   if ! verilator "${flags[@]}" --top-module tb_tx_port -GPORT="$port" --Mdir "$obj" \
-    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_engine.sv rtl/ct_gcl_window.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv \
+    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_head.sv rtl/ct_gcl_far.sv rtl/ct_gcl_engine.sv rtl/ct_gcl_window.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv rtl/ct_tx_edit.sv \
     rtl/ct_tx_ctx.sv rtl/ct_tx_port.sv \
     dv/unit/tx/tb_tx_port.sv >"$obj.build.log" 2>&1; then
     tail -n 20 "$obj.build.log"

@@ -3,8 +3,9 @@ module tb_gcl_engine;
 
   localparam int unsigned CLK_HALF_NS = 2;
   localparam int unsigned TTC_W = 20;
-  localparam longint TTC_MAX = (1 << TTC_W) - 1;
-  localparam int unsigned WINDOW = 4;
+  // closes are counted up to this far ahead
+  localparam longint RUN_MAX = (1 << GCL_RUN_W) - 1;
+  localparam longint NEVER = 64'h1000_0000_0000_0000;
   localparam int unsigned SETTLE_CYCLES = 4;
   // resume of a list after a step: lead to the resume time, and the cycles in which the
   // window is rebuilt and closes can come early
@@ -46,19 +47,20 @@ module tb_gcl_engine;
   time_t eff = '0;
   logic cancel = 1'b0;
   logic written = 1'b0;
+  logic check_busy = 1'b0;
   logic [NUM_TC-1:0] tc_preempt = '0;
   logic [1:0][WIRE_NS_W:0] busy = '0;
   logic rd_en;
   logic rd_bank;
   logic [GCL_AW-1:0] rd_addr;
-  gcl_entry_t rd_data;
+  gcl_word_t rd_data;
   logic [NUM_TC-1:0] gate;
   logic [NUM_TC-1:0][TTC_W-1:0] ttc;
   logic [NUM_TC-1:0] gate_ahead;
   logic [NUM_TC-1:0][TTC_W-1:0] ttc_ahead;
   logic hold;
 
-  gcl_entry_t ram[2][GCL_DEPTH];
+  gcl_word_t ram[2][GCL_DEPTH];
 
   always #(CLK_HALF_NS) clk = !clk;
 
@@ -74,6 +76,7 @@ module tb_gcl_engine;
       .commit_eff_i    (eff),
       .commit_cancel_i (cancel),
       .written_i       (written),
+      .check_busy_i    (check_busy),
       .tc_preempt_i    (tc_preempt),
       .busy_ns_i       (busy),
       .rd_en_o         (rd_en),
@@ -105,6 +108,9 @@ module tb_gcl_engine;
   bit checking = 1'b0;
   longint fraction = 0;
   seg_t timeline[$];
+  // end of the open run of each class from each segment, redone when the timeline changes
+  longint run_stop[];
+  bit runs_dirty = 1'b1;
   int hold_adv = 0;
   int rel_adv = 0;
   int cuts = 0;
@@ -145,6 +151,7 @@ module tb_gcl_engine;
     seg.gates = gates;
     seg.hold  = (op == GCL_SET_AND_HOLD) ? 1'b1 : (op == GCL_SET_AND_RELEASE) ? 1'b0 : previous;
     timeline.push_back(seg);
+    runs_dirty = 1'b1;
   endfunction
 
   function automatic void emit_hold(longint start, longint stop, logic [NUM_TC-1:0] gates,
@@ -158,18 +165,24 @@ module tb_gcl_engine;
     seg.gates = gates;
     seg.hold  = hold;
     timeline.push_back(seg);
+    runs_dirty = 1'b1;
   endfunction
 
+  // A stretched cycle extends the segment that reaches the nominal end, and a cut one ends
+  // the segment in force at its end.
   function automatic void emit_cycle(const ref list_t list, input longint start,
                                      input longint length, ref bit first);
     longint offset;
     offset = 0;
     for (int index = 0; index < list.len; index++) begin
       longint stop;
-      if (offset >= length) begin
+      if (offset >= length || offset >= list.cycle) begin
         break;
       end
-      stop = (index == list.len - 1) ? length : offset + longint'(list.entries[index].interval);
+      stop = offset + longint'(list.entries[index].interval);
+      if (index == list.len - 1 || stop >= list.cycle) begin
+        stop = (length > list.cycle) ? length : list.cycle;
+      end
       if (stop > length) begin
         stop = length;
       end
@@ -237,23 +250,78 @@ module tb_gcl_engine;
     return (index < 0) ? 1'b0 : timeline[index].hold;
   endfunction
 
-  function automatic longint close_of(int first, int tc);
-    longint value;
-    value = timeline[first].stop;
-    for (int index = first; index < first + WINDOW && index < timeline.size(); index++) begin
-      if (!timeline[index].gates[tc]) begin
-        break;
+  // A run that reaches the end of the reference timeline, far beyond any counted close, never
+  // closes.
+  function automatic void refresh_runs();
+    int count;
+    count = timeline.size();
+    run_stop = new[count * NUM_TC];
+    for (int index = count - 1; index >= 0; index--) begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        longint value;
+        value = timeline[index].stop;
+        if (index == count - 1) begin
+          value = NEVER;
+        end else if (timeline[index+1].start == timeline[index].stop &&
+                     timeline[index+1].gates[tc]) begin
+          value = run_stop[(index+1)*NUM_TC+tc];
+        end
+        run_stop[index*NUM_TC+tc] = value;
       end
-      value = timeline[index].stop;
     end
-    return value;
+    runs_dirty = 1'b0;
+  endfunction
+
+  // end of the unbroken open run of a class from a segment in which it is open
+  function automatic longint close_of(int first, int tc);
+    if (runs_dirty) begin
+      refresh_runs();
+    end
+    return run_stop[first*NUM_TC+tc];
   endfunction
 
   function automatic longint clamp_ttc(longint value);
-    if (value > TTC_MAX) begin
-      return TTC_MAX;
+    if (value > RUN_MAX) begin
+      return RUN_MAX;
     end
     return (value < 0) ? 0 : value;
+  endfunction
+
+  // Run values of a list as the list check writes them: for each entry and class, the open
+  // time after the entry's segment up to the first closed segment of the same cycle.
+  function automatic void store_list(bit bank, const ref list_t list);
+    longint duration[GCL_DEPTH];
+    longint offset;
+    offset = 0;
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      duration[index] = 0;
+      if (index < list.len && list.cycle > 0 && offset < list.cycle) begin
+        longint stop;
+        stop = offset + longint'(list.entries[index].interval);
+        if (index == list.len - 1 || stop > list.cycle) begin
+          stop = list.cycle;
+        end
+        duration[index] = stop - offset;
+        offset = stop;
+      end
+    end
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      ram[bank][index].entry = list.entries[index];
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        longint sum;
+        sum = 0;
+        for (int next = index + 1; next < list.len; next++) begin
+          if (duration[next] == 0) begin
+            continue;
+          end
+          if (!list.entries[next].gates[tc]) begin
+            break;
+          end
+          sum += duration[next];
+        end
+        ram[bank][index].run[tc] = gcl_run_t'((sum > RUN_MAX) ? RUN_MAX : sum);
+      end
+    end
   endfunction
 
   function automatic logic [NUM_TC-1:0] gates_at(longint at);
@@ -291,14 +359,14 @@ module tb_gcl_engine;
   // The look-ahead view of edge j + 1 shows the gates at now(j - 1) + lead. Its closes are
   // measured from the latest of now(j - 1) + lead - 4, 1 ns before a gate that opens inside
   // the lead, and now(j - 1) plus the busy time of the class's stream. Checked while the
-  // look-ahead segment is the current or the next one, so the engine window holds the run.
+  // look-ahead segment is at most four past the current one, so the window holds it.
   task automatic check_ahead();
     int current;
     int ahead;
     longint base_ns;
     current = find(now_hist[2]);
     ahead   = find(now_hist[2] + longint'(EGRESS_LEAD_NS));
-    if (current < 0 || ahead < 0 || ahead > current + 1) begin
+    if (current < 0 || ahead < 0 || ahead > current + 4) begin
       return;
     end
     ahead_checks++;
@@ -308,6 +376,7 @@ module tb_gcl_engine;
     end
     for (int tc = 0; tc < NUM_TC; tc++) begin
       longint expected;
+      longint close;
       expected = 0;
       if (timeline[ahead].gates[tc]) begin
         base_ns = now_hist[2] + longint'(EGRESS_LEAD_NS) - 4;
@@ -319,7 +388,11 @@ module tb_gcl_engine;
         if (now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]) > base_ns) begin
           base_ns = now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]);
         end
-        expected = clamp_ttc(close_of(ahead, tc) - base_ns);
+        close = close_of(ahead, tc);
+        if (close > now_hist[2] + RUN_MAX) begin
+          close = now_hist[2] + RUN_MAX;
+        end
+        expected = clamp_ttc(close - base_ns);
       end
       if (cycle <= early_until && longint'(ttc_ahead[tc]) <= expected) begin
         expected = longint'(ttc_ahead[tc]);
@@ -478,9 +551,7 @@ module tb_gcl_engine;
                         input bit cancel_it, output longint cancel_time);
     cancel_time = 0;
     if (write) begin
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = list.entries[index];
-      end
+      store_list(!ver, list);
       sched_cfg[!ver] = cfg_of(list);
       written <= 1'b1;
     end
@@ -546,6 +617,7 @@ module tb_gcl_engine;
   function automatic void rebuild(longint switch_time);
     int first;
     timeline = prefix;
+    runs_dirty = 1'b1;
     first = timeline.size();
     if (current.len == 0 || current.cycle == 0) begin
       emit(base, (switch_time > 0) ? switch_time : 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES,
@@ -660,6 +732,7 @@ module tb_gcl_engine;
     while (timeline.size() > 1 && timeline[0].stop <= at - 20_000) begin
       void'(timeline.pop_front());
     end
+    runs_dirty = 1'b1;
   endfunction
 
   function automatic void cut_at(longint at);
@@ -669,6 +742,7 @@ module tb_gcl_engine;
     if (timeline.size() > 0 && timeline[$].stop > at) begin
       timeline[$].stop = at;
     end
+    runs_dirty = 1'b1;
   endfunction
 
   // time steps restart the running list at its next boundary after a closed gap
@@ -742,9 +816,7 @@ module tb_gcl_engine;
   task automatic commit_cancel_at(const ref list_t list, input longint at, input longint target,
                                   output longint cancel_time, output logic [NUM_TC-1:0] held_gates,
                                   output bit held_hold);
-    for (int index = 0; index < GCL_DEPTH; index++) begin
-      ram[!ver][index] = list.entries[index];
-    end
+    store_list(!ver, list);
     sched_cfg[!ver] = cfg_of(list);
     written <= 1'b1;
     @(posedge clk);
@@ -932,9 +1004,7 @@ module tb_gcl_engine;
       skip = 40;
       rebuild(at);
       start_list(next, at);
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = next.entries[index];
-      end
+      store_list(!ver, next);
       sched_cfg[!ver] = cfg_of(next);
       written <= 1'b1;
       @(posedge clk);
@@ -1060,6 +1130,7 @@ module tb_gcl_engine;
   // steps while no list runs: every gate stays open throughout
   task automatic run_idle_steps(int steps);
     timeline.delete();
+    runs_dirty = 1'b1;
     emit(0, 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES, 1'b1);
     checking = 1'b1;
     for (int round = 0; round < steps; round++) begin
