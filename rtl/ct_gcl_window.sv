@@ -20,24 +20,19 @@ module ct_gcl_window
     output logic [NUM_TC-1:0][GCL_WIN_W-1:0] longest_o
 );
 
-  localparam int unsigned RUN = 4;
-  localparam int unsigned KEEP = RUN - 1;
-  localparam int unsigned FIRST_W = 2;
+  // the last segment is added, the wrap is summed, then the result is taken
   localparam int unsigned DRAIN_CYCLES = 3;
-  localparam int unsigned SUM_W = GCL_WIN_W + 2;
+  localparam int unsigned DRAIN_W = 2;
 
   typedef logic [GCL_WIN_W-1:0] win_t;
 
-  typedef struct packed {
-    logic [NUM_TC-1:0] gates;
-    win_t              dur;
-  } seg_t;
+  // runs saturate where the close time does, which is above every frame's wire time
+  localparam win_t WIN_MAX = win_t'({GCL_RUN_W{1'b1}});
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     W_IDLE,
     W_ARMED,
     W_WALK,
-    W_WRAP,
     W_DRAIN
   } walk_e;
 
@@ -49,6 +44,7 @@ module ct_gcl_window
   logic for_new_q;
   logic walking;
   logic done;
+  logic [DRAIN_W-1:0] drain_q;
 
   // lists in force and joined
   logic cur_valid_q;
@@ -56,99 +52,71 @@ module ct_gcl_window
   logic new_valid_q;
   win_t [NUM_TC-1:0] new_q;
 
-  // the first segments of the cycle, replayed after its last one for the runs across the wrap
-  seg_t [KEEP-1:0] first_q;
-  logic [FIRST_W-1:0] first_cnt_q;
-  logic [FIRST_W-1:0] wrap_idx_q;
-  logic [FIRST_W-1:0] wrap_left_q;
-  logic [FIRST_W-1:0] drain_q;
+  // segment taken by the walk
+  logic step_q;
+  logic step_first_q;
+  logic [NUM_TC-1:0] step_gates_q;
+  win_t step_dur_q;
 
-  // the last four segments, newest first
-  seg_t [RUN-1:0] hist_q;
-  logic [RUN-1:0] hist_valid_q;
-  logic hist_new_q;
-  logic run_valid_q;
+  // Open runs of each class: the one from the cycle's first segment, the one still open at
+  // the newest segment, and the longest one closed so far.
+  logic [NUM_TC-1:0] head_open_q;
+  win_t [NUM_TC-1:0] head_q;
   win_t [NUM_TC-1:0] run_q;
-  win_t [NUM_TC-1:0] longest_q;
+  win_t [NUM_TC-1:0] best_q;
+  win_t [NUM_TC-1:0] result_q;
 
   logic start;
   logic take;
-  logic step;
-  seg_t step_seg;
-  seg_t push_seg;
 
-  function automatic win_t saturate(input logic [SUM_W-1:0] value);
-    return (value > SUM_W'({GCL_WIN_W{1'b1}})) ? '1 : win_t'(value);
+  function automatic win_t add_win(input win_t left, input win_t right);
+    logic [GCL_WIN_W:0] sum;
+    sum = {1'b0, left} + {1'b0, right};
+    return (sum >= (GCL_WIN_W + 1)'(WIN_MAX)) ? WIN_MAX : sum[GCL_WIN_W-1:0];
   endfunction
 
   assign walking = state_q != W_IDLE;
-  assign push_seg = '{
-          gates: seg_gates_i,
-          dur: (seg_dur_i > GCL_DUR_W'({GCL_WIN_W{1'b1}})) ? '1 : win_t'(seg_dur_i)
-      };
 
   // the first segment of a whole cycle starts the measurement
   assign start = (state_q == W_ARMED) && seg_push_i && seg_first_i && !list_resume_i;
   assign take = start || ((state_q == W_WALK) && seg_push_i);
-  assign step = !list_resume_i && (take || state_q == W_WRAP);
-  assign step_seg = (state_q == W_WRAP) ? first_q[wrap_idx_q] : push_seg;
-  assign done = (state_q == W_DRAIN) && (drain_q == FIRST_W'(1));
+  assign done = (state_q == W_DRAIN) && (drain_q == DRAIN_W'(1));
 
   // walk of one cycle of the list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= W_IDLE;
-      for_new_q   <= 1'b0;
-      first_cnt_q <= '0;
-      wrap_idx_q  <= '0;
-      wrap_left_q <= '0;
-      drain_q     <= '0;
+      state_q   <= W_IDLE;
+      for_new_q <= 1'b0;
+      drain_q   <= '0;
     end else if (list_join_i) begin
-      state_q     <= W_ARMED;
-      for_new_q   <= 1'b1;
-      first_cnt_q <= '0;
+      state_q   <= W_ARMED;
+      for_new_q <= 1'b1;
     end else if (cancel_i && for_new_q) begin
       state_q   <= W_IDLE;
       for_new_q <= 1'b0;
     end else if (flip_i && !for_new_q) begin
       // a list that was not joined before the flip is measured from its first whole cycle
-      state_q     <= W_ARMED;
-      first_cnt_q <= '0;
+      state_q <= W_ARMED;
     end else if (flip_i) begin
       for_new_q <= 1'b0;
     end else if (list_resume_i && walking) begin
-      state_q     <= W_ARMED;
-      first_cnt_q <= '0;
+      state_q <= W_ARMED;
     end else begin
       unique case (state_q)
         W_ARMED, W_WALK: begin
           if (take) begin
             state_q <= W_WALK;
-            if (start) begin
-              first_cnt_q <= FIRST_W'(1);
-            end else if (first_cnt_q != FIRST_W'(KEEP)) begin
-              first_cnt_q <= first_cnt_q + FIRST_W'(1);
-            end
           end
 
           // a cycle can end on an entry of zero length, which pushes nothing
           if (seg_last_i && (take || state_q == W_WALK)) begin
-            state_q     <= W_WRAP;
-            wrap_idx_q  <= '0;
-            wrap_left_q <= FIRST_W'(KEEP);
-          end
-        end
-        W_WRAP: begin
-          wrap_idx_q  <= (wrap_idx_q + FIRST_W'(1) == first_cnt_q) ? '0 : wrap_idx_q + FIRST_W'(1);
-          wrap_left_q <= wrap_left_q - FIRST_W'(1);
-          if (wrap_left_q == FIRST_W'(1)) begin
             state_q <= W_DRAIN;
-            drain_q <= FIRST_W'(DRAIN_CYCLES);
+            drain_q <= DRAIN_W'(DRAIN_CYCLES);
           end
         end
         W_DRAIN: begin
-          drain_q <= drain_q - FIRST_W'(1);
-          if (drain_q == FIRST_W'(1)) begin
+          drain_q <= drain_q - DRAIN_W'(1);
+          if (drain_q == DRAIN_W'(1)) begin
             state_q <= W_IDLE;
           end
         end
@@ -157,57 +125,59 @@ module ct_gcl_window
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take && !list_resume_i) begin
-      if (start) begin
-        first_q[0] <= push_seg;
-      end else if (first_cnt_q != FIRST_W'(KEEP)) begin
-        first_q[first_cnt_q] <= push_seg;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q       <= 1'b0;
+      step_first_q <= 1'b0;
+      step_gates_q <= '0;
+      step_dur_q   <= '0;
+    end else begin
+      step_q       <= take && !list_resume_i;
+      step_first_q <= start;
+      step_gates_q <= seg_gates_i;
+      step_dur_q   <= (seg_dur_i >= GCL_DUR_W'(WIN_MAX)) ? WIN_MAX : win_t'(seg_dur_i);
     end
   end
 
-  // open run of each class ending at the newest segment, then the largest one
+  // runs of each class over the segments of the cycle, then the run across the wrap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q <= '0;
-      hist_valid_q <= '0;
-      hist_new_q <= 1'b0;
-      run_valid_q <= 1'b0;
-      run_q <= '0;
-      longest_q <= '0;
+      head_open_q <= '0;
+      head_q      <= '0;
+      run_q       <= '0;
+      best_q      <= '0;
+      result_q    <= '0;
     end else begin
-      if (start || state_q == W_ARMED) begin
-        hist_valid_q <= '0;
-      end
-      if (step) begin
-        hist_q <= {hist_q[RUN-2:0], step_seg};
-        hist_valid_q <= {((state_q == W_ARMED) ? '0 : hist_valid_q[RUN-2:0]), 1'b1};
-      end
-
-      hist_new_q  <= step;
-      run_valid_q <= hist_new_q && (state_q != W_ARMED);
-      for (int tc = 0; tc < NUM_TC; tc++) begin
-        logic [SUM_W-1:0] sum;
-        logic open;
-        sum  = '0;
-        open = 1'b1;
-        for (int index = 0; index < RUN; index++) begin
-          open = open && hist_valid_q[index] && hist_q[index].gates[tc];
-          if (open) begin
-            sum = sum + SUM_W'(hist_q[index].dur);
+      if (step_q) begin
+        for (int tc = 0; tc < NUM_TC; tc++) begin
+          if (step_first_q) begin
+            head_open_q[tc] <= step_gates_q[tc];
+            head_q[tc]      <= step_gates_q[tc] ? step_dur_q : '0;
+            run_q[tc]       <= step_gates_q[tc] ? step_dur_q : '0;
+            best_q[tc]      <= '0;
+          end else if (step_gates_q[tc]) begin
+            run_q[tc] <= add_win(run_q[tc], step_dur_q);
+            if (head_open_q[tc]) begin
+              head_q[tc] <= add_win(head_q[tc], step_dur_q);
+            end
+          end else begin
+            head_open_q[tc] <= 1'b0;
+            run_q[tc]       <= '0;
+            if (run_q[tc] > best_q[tc]) begin
+              best_q[tc] <= run_q[tc];
+            end
           end
         end
-        run_q[tc] <= saturate(sum);
       end
 
-      if (start) begin
-        longest_q <= '0;
-      end else if (run_valid_q) begin
-        for (int tc = 0; tc < NUM_TC; tc++) begin
-          if (run_q[tc] > longest_q[tc]) begin
-            longest_q[tc] <= run_q[tc];
-          end
+      // a class open in every segment never closes, and saturates
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        win_t wrap;
+        wrap = add_win(run_q[tc], head_q[tc]);
+        if (head_open_q[tc]) begin
+          result_q[tc] <= WIN_MAX;
+        end else begin
+          result_q[tc] <= (wrap > best_q[tc]) ? wrap : best_q[tc];
         end
       end
     end
@@ -225,7 +195,7 @@ module ct_gcl_window
         new_valid_q <= 1'b0;
       end else if (done && for_new_q) begin
         new_valid_q <= 1'b1;
-        new_q       <= longest_q;
+        new_q       <= result_q;
       end
 
       if (flip_i) begin
@@ -233,7 +203,7 @@ module ct_gcl_window
         cur_q       <= new_q;
       end else if (done && !for_new_q) begin
         cur_valid_q <= 1'b1;
-        cur_q       <= longest_q;
+        cur_q       <= result_q;
       end
     end
   end
@@ -241,9 +211,15 @@ module ct_gcl_window
   assign valid_o   = cur_valid_q;
   assign longest_o = cur_q;
 
-  `CT_ASSERT(a_wrap_has_first, (state_q == W_WRAP) |-> (first_cnt_q != '0))
-  `CT_ASSERT(a_no_run_when_idle, (state_q == W_IDLE) |-> !step)
+  `CT_ASSERT(a_no_step_when_idle, (state_q == W_IDLE) |-> !take)
   `CT_ASSERT(a_join_not_with_flip, !(list_join_i && flip_i))
+  `CT_ASSERT(a_drain_after_step,
+             (state_q == W_DRAIN && drain_q != DRAIN_W'(DRAIN_CYCLES)) |-> !step_q)
   `CT_ASSERT_KNOWN(a_state_known, {state_q, for_new_q, cur_valid_q, new_valid_q})
+  for (genvar tc = 0; tc < NUM_TC; tc++) begin : g_check
+    `CT_ASSERT(a_longest_saturates, longest_o[tc] <= WIN_MAX)
+  end
+  `CT_COVER(c_open_throughout, done && head_open_q != '0)
+  `CT_COVER(c_wrap_longest, done && (result_q[0] > best_q[0]) && !head_open_q[0] && run_q[0] != '0)
 
 endmodule

@@ -169,8 +169,12 @@ module ct_tx_port
     end
   end
 
+  // A frame longer than every window of its class is refused also at a check made exactly at
+  // an opening, where the close is seen from the block time a cycle earlier.
   for (genvar ctx = 0; ctx < 2; ctx++) begin : g_first
-    assign first_ok[ctx] = gate_now[head_tc[ctx]] && (need_q[ctx] <= close_now[head_tc[ctx]]);
+    assign first_ok[ctx] = gate_now[head_tc[ctx]] && (need_q[ctx] <= close_now[head_tc[ctx]])
+        && !(longest_valid && (longest[head_tc[ctx]] != '0)
+             && (GCL_WIN_W'(need_q[ctx]) > longest[head_tc[ctx]]));
   end
 
   // a context's head that is longer than every window of its class

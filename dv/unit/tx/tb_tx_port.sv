@@ -9,6 +9,8 @@ module tb_tx_port;
   localparam int unsigned MAX_QUEUED = 24;
   localparam int unsigned LOOK_BACK = 4;
   localparam int unsigned CREDIT_ONE = 1024;
+  // closes and windows saturate here
+  localparam longint RUN_MAX = (1 << GCL_RUN_W) - 1;
 
   // 10G line rate at 320 MHz: 84 and 1538 bytes on the wire for 64 and 1518-byte frames
   localparam int unsigned RATE_LIMIT_64 = 21;
@@ -56,11 +58,12 @@ module tb_tx_port;
   time_t commit_eff = '0;
   logic commit_cancel = 1'b0;
   logic gcl_written = 1'b0;
+  logic gcl_check_busy = 1'b0;
   logic gcl_rd_en;
   logic gcl_rd_bank;
   logic [GCL_AW-1:0] gcl_rd_addr;
-  gcl_entry_t gcl_rd_data;
-  gcl_entry_t gcl_ram[2][GCL_DEPTH];
+  gcl_word_t gcl_rd_data;
+  gcl_word_t gcl_ram[2][GCL_DEPTH];
 
   qhead_t [NUM_TC-1:0] qhead = '0;
   logic deq_valid;
@@ -118,6 +121,7 @@ module tb_tx_port;
       .commit_eff_i    (commit_eff),
       .commit_cancel_i (commit_cancel),
       .gcl_written_i   (gcl_written),
+      .gcl_check_busy_i(gcl_check_busy),
       .gcl_rd_en_o     (gcl_rd_en),
       .gcl_rd_bank_o   (gcl_rd_bank),
       .gcl_rd_addr_o   (gcl_rd_addr),
@@ -618,12 +622,14 @@ module tb_tx_port;
     return index >= 0 && timeline[index].gates[tc];
   endfunction
 
+  // end of the unbroken open run from a segment, followed no further than the saturation
   function automatic longint close_from(int first, int tc);
     longint value;
     value = timeline[first].stop;
-    for (int index = first; index < first + 4 && index < timeline.size(); index++) begin
-      if (!timeline[index].gates[tc]) break;
+    for (int index = first; index < timeline.size(); index++) begin
+      if (!timeline[index].gates[tc] || timeline[index].start != value && index > first) break;
       value = timeline[index].stop;
+      if (value > timeline[first].start + 2 * RUN_MAX) break;
     end
     return value;
   endfunction
@@ -1271,12 +1277,39 @@ module tb_tx_port;
     flip_list(at);
   endtask
 
+  // Entries with the open run after each one, found by a plain walk of the nominal cycle as
+  // the list check does.
+  task automatic store_list(gcl_entry_t entries[$], longint cycle_time);
+    longint duration[$];
+    longint offset;
+    offset = 0;
+    foreach (entries[index]) begin
+      longint stop;
+      stop = offset + longint'(entries[index].interval);
+      if (index == entries.size() - 1 || stop > cycle_time) stop = cycle_time;
+      duration.push_back(stop - offset);
+      offset = stop;
+    end
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      gcl_ram[!ver][index] = '0;
+      if (index < entries.size()) gcl_ram[!ver][index].entry = entries[index];
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        longint sum;
+        sum = 0;
+        for (int next = index + 1; next < entries.size(); next++) begin
+          if (duration[next] == 0) continue;
+          if (!entries[next].gates[tc]) break;
+          sum += duration[next];
+        end
+        if (index < entries.size()) gcl_ram[!ver][index].run[tc] = gcl_run_t'((sum > RUN_MAX) ? RUN_MAX : sum);
+      end
+    end
+  endtask
+
   task automatic stage_list(gcl_entry_t entries[$], longint cycle_time, longint at);
     longint start;
     longint offset;
-    for (int index = 0; index < GCL_DEPTH; index++) begin
-      gcl_ram[!ver][index] = (index < entries.size()) ? entries[index] : '0;
-    end
+    store_list(entries, cycle_time);
     sched_cfg[!ver].gcl_len = GCL_LEN_W'(entries.size());
     sched_cfg[!ver].cycle_time = 32'(cycle_time);
     sched_cfg[!ver].cycle_ext = '0;
@@ -1439,13 +1472,17 @@ module tb_tx_port;
     if (openings_checked < windows) fail($sformatf("only %0d openings", openings_checked));
   endtask
 
-  // Longest window of a class from the list: the largest sum over at most four consecutive
-  // segments of a cycle, across the wrap, in which the class is open, or 0 if none opens it.
+  // Longest window of a class from the list: the longest open run of one cycle, with a run
+  // at the cycle end joined to the one at its start, or 0 if no segment opens the class. A
+  // class open in every segment saturates.
   function automatic longint longest_window(gcl_entry_t entries[$], longint cycle_time, int tc);
     longint duration[$];
     logic [NUM_TC-1:0] gates[$];
     longint offset;
     longint best;
+    longint run;
+    longint head;
+    bit head_open;
     offset = 0;
     foreach (entries[index]) begin
       longint stop;
@@ -1459,18 +1496,22 @@ module tb_tx_port;
       offset = stop;
     end
     best = 0;
-    foreach (duration[first]) begin
-      longint sum;
-      sum = 0;
-      for (int k = 0; k < 4; k++) begin
-        int index;
-        index = (first + k) % duration.size();
-        if (!gates[index][tc]) break;
-        sum += duration[index];
-        if (sum > best) best = sum;
+    run = 0;
+    head = 0;
+    head_open = 1'b1;
+    foreach (duration[index]) begin
+      if (gates[index][tc]) begin
+        run += duration[index];
+        if (head_open) head = run;
+      end else begin
+        head_open = 1'b0;
+        if (run > best) best = run;
+        run = 0;
       end
     end
-    return best;
+    if (head_open) return RUN_MAX;
+    if (run + head > best) best = run + head;
+    return (best > RUN_MAX) ? RUN_MAX : best;
   endfunction
 
   function automatic int count_class(int tc);
@@ -1588,7 +1629,7 @@ module tb_tx_port;
 
   // The longest window of every class after random lists go live, by a commit and by a time
   // step, against the rule computed from the entries. Lists have up to eight entries, zero
-  // intervals, cut and stretched last entries and fewer segments than the window of four.
+  // intervals, and cut and stretched last entries.
   task automatic run_window(int lists);
     int compared;
     compared = 0;
@@ -1625,7 +1666,6 @@ module tb_tx_port;
         for (int tc = 0; tc < NUM_TC; tc++) begin
           longint expected;
           expected = longest_window(entries, cycle_time, tc);
-          if (expected > (1 << GCL_WIN_W) - 1) expected = (1 << GCL_WIN_W) - 1;
           compared++;
           if (longint'(dut.u_window.longest_o[tc]) != expected) begin
             fail($sformatf("list %0d pass %0d class %0d: longest window %0d, expected %0d", round,
@@ -1660,7 +1700,6 @@ module tb_tx_port;
         for (int tc = 0; tc < NUM_TC; tc++) begin
           longint expected;
           expected = longest_window(entries, cycle_time, tc);
-          if (expected > (1 << GCL_WIN_W) - 1) expected = (1 << GCL_WIN_W) - 1;
           compared++;
           if (longint'(dut.u_window.longest_o[tc]) != expected) begin
             fail($sformatf("list %0d after a cancel class %0d: longest window %0d, expected %0d",
@@ -1670,6 +1709,61 @@ module tb_tx_port;
       end
     end
     note = $sformatf("%s, %0d longest windows compared", note, compared);
+  endtask
+
+  // A 1G port with sixteen 2 us entries. Class 0 is open in all of them and class 7 in every
+  // other one. Frames of 1,514 bytes take 12.3 us on the wire, longer than six entries, and
+  // must all be sent through the open run of class 0, with none discarded.
+  task automatic run_long_run(int frames);
+    gcl_entry_t entries[$];
+    int sent_before;
+    int long_frames;
+    port_cfg.speed = SPEED_1G;
+    fast_services = 1'b1;
+    deq_ready_percent = 100;
+    done_ready_percent = 100;
+    mac_mode[0] = MAC_PACE_1G;
+    mac_mode[1] = MAC_FULL;
+    set_preempt(8'h00);
+    wait_drained();
+    for (int index = 0; index < 16; index++) begin
+      entries.push_back('{op: GCL_SET_GATES, gates: (index % 2 == 0) ? 8'h81 : 8'h01,
+                        interval: 32'd2000});
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      longest_ns[tc] = longest_window(entries, 32_000, tc);
+    end
+    if (longest_ns[0] != RUN_MAX || longest_ns[7] != 2000) begin
+      fail($sformatf("longest windows %0d and %0d", longest_ns[0], longest_ns[7]));
+    end
+    commit_list(entries, 32_000, longint'(now) + 5000);
+    window_rule = 1'b1;
+    window_rule_from = longint'(now);
+    sent_before = frames_sent;
+    long_frames = 0;
+    frames_target = 1 << 30;
+    for (int i = 0; i < frames; i++) begin
+      tx_frame f;
+      f = make_frame(1514, 0, 1'b0, 1'b1, 1'b0, 1'b0, tc_t'(0));
+      while (queued_frames() >= MAX_QUEUED || !enqueue(f)) @(negedge clk);
+      long_frames++;
+      if ($urandom_range(2) == 0) begin
+        f = make_frame($urandom_range(60, 200), 0, 1'b0, 1'b1, 1'b0, 1'b0, tc_t'(7));
+        while (queued_frames() >= MAX_QUEUED || !enqueue(f)) @(negedge clk);
+      end
+      last_progress = cycle;
+    end
+    wait_drained();
+    window_rule = 1'b0;
+    if (head_discards + context_discards != 0) begin
+      fail($sformatf("%0d head and %0d context discards", head_discards, context_discards));
+    end
+    if (frames_sent - sent_before < long_frames) begin
+      fail($sformatf("%0d frames sent, expected at least %0d", frames_sent - sent_before,
+                     long_frames));
+    end
+    note = $sformatf("%s, %0d frames of 1,514 bytes sent through 2 us entries, %0d starts checked",
+                     note, long_frames, starts_checked);
   endtask
 
   initial begin
@@ -1697,6 +1791,7 @@ module tb_tx_port;
       "adjacent": run_adjacent(40);
       "never_fits": run_never_fits();
       "window": run_window(40);
+      "long_run": run_long_run(40);
       "rate": begin
         run_rate(64, RATE_LIMIT_64);
         run_rate(1518, RATE_LIMIT_1518);
