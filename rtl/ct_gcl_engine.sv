@@ -288,9 +288,10 @@ module ct_gcl_engine
   assign eff_diff = eff_rem_q - gen_rem_q;
 
   // The walk of a resume owns the read port while it runs. Head runs are read in the
-  // cycles that the builder and the walk leave free.
+  // cycles that the builder and the walk leave free, and never while the builder waits to
+  // take the data of its own read, which a commit or a cancel can hold back.
   assign gen_rd = (gen_q == G_READ) && active && !phase_busy;
-  assign spare = !gen_rd && !phase_rd_en;
+  assign spare = !gen_rd && !phase_rd_en && (gen_q != G_DATA);
   assign rd_en_o = gen_rd || phase_rd_en || head_rd_en;
   assign rd_bank_o = head_rd_en ? head_rd_bank : bank_q;
   always_comb begin
@@ -907,6 +908,7 @@ module ct_gcl_engine
   `CT_ASSERT(a_resume_has_phase, (gen_q == G_RESUME) |-> (phase_busy || phase_ready))
   `CT_ASSERT(a_joined_saved, joined_q |-> sv_valid_q)
   `CT_ASSERT(a_one_reader, !(head_rd_en && (gen_rd || phase_rd_en)))
+  `CT_ASSERT(a_data_kept, head_rd_en |-> (gen_q != G_DATA))
   `CT_COVER(c_far_through_commit, far_valid && end_now)
   `CT_COVER(c_far_after_cancel, $past(cancel) && far_valid)
   `CT_ASSERT(
