@@ -132,6 +132,15 @@ module tb_gcl_engine;
   int tolerated = 0;
   int cancels_in_hold = 0;
   int second_steps = 0;
+  // lists of short segments with long runs, how far ahead their commits are made, and
+  // the classes whose run goes on through an effective time
+  bit run_lists = 1'b0;
+  int checks_run = 0;
+  int reach_cycles = 8;
+  int continued = 0;
+  // longest time the far close was withheld outside a resume
+  int far_gap = 0;
+  int far_gap_max = 0;
 
   function automatic int urand(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -498,6 +507,10 @@ module tb_gcl_engine;
     end else if (checking && rst_n) begin
       check_outputs();
     end
+    far_gap = (dut.far_valid || dut.gen_q == dut.G_RESUME || !checking) ? 0 : far_gap + 1;
+    if (far_gap > far_gap_max) begin
+      far_gap_max = far_gap;
+    end
   end
 
   task automatic wait_cycles(int count);
@@ -510,9 +523,100 @@ module tb_gcl_engine;
     end
   endtask
 
+  // Lists of up to 256 entries of 128 ns and somewhat longer, with zero intervals now and
+  // then. Each class follows one pattern, the patterns dealt out at random: open in every
+  // entry, in all but one, in runs of up to 256 and of up to 64 entries, in every other
+  // entry, never, at both ends of the cycle only, and at random.
+  function automatic list_t run_list();
+    list_t list;
+    longint offset[GCL_DEPTH];
+    longint sum;
+    int kinds[NUM_TC];
+    int zeros;
+    list.len = urand(0, 1) ? urand(200, GCL_DEPTH) : urand(1, GCL_DEPTH);
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      list.entries[index] = '0;
+    end
+    sum = 0;
+    zeros = 0;
+    for (int index = 0; index < list.len; index++) begin
+      int pick;
+      pick = urand(0, 9);
+      offset[index] = sum;
+      if (pick == 9 && zeros < 3 && index < list.len - 1) begin
+        list.entries[index].interval = '0;
+        zeros++;
+      end else begin
+        list.entries[index].interval = 32'((pick < 6) ? 128 : urand(129, 400));
+        zeros = 0;
+      end
+      sum += longint'(list.entries[index].interval);
+      list.entries[index].op = (urand(0, 9) < 7) ? GCL_SET_GATES :
+          (urand(0, 1) ? GCL_SET_AND_HOLD : GCL_SET_AND_RELEASE);
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      kinds[tc] = tc;
+    end
+    kinds.shuffle();
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      int left;
+      bit open;
+      int closed_at;
+      int head_len;
+      int tail_len;
+      left = 0;
+      open = 1'b0;
+      closed_at = urand(0, list.len - 1);
+      head_len = urand(1, (list.len + 1) / 2);
+      tail_len = urand(1, (list.len + 1) / 2);
+      for (int index = 0; index < list.len; index++) begin
+        bit gate;
+        if (left == 0) begin
+          open = !open;
+          left = (kinds[tc] == 2) ? (open ? urand(1, 256) : urand(1, 4)) :
+              (open ? urand(1, 64) : urand(1, 3));
+        end
+        left--;
+        case (kinds[tc])
+          0: gate = 1'b1;
+          1: gate = index != closed_at;
+          2, 6: gate = open;
+          3: gate = index % 2 == 0;
+          4: gate = 1'b0;
+          5: gate = index < head_len || index >= list.len - tail_len;
+          default: gate = urand(0, 9) < 7;
+        endcase
+        list.entries[index].gates[tc] = gate;
+      end
+    end
+    // the cycle ends with the last entry, stretches it, or ends inside an earlier entry
+    // of 128 ns or more, after which no entry forms a segment
+    case (urand(0, 2))
+      0: list.cycle = sum;
+      1: list.cycle = sum + urand(0, 300);
+      default: begin
+        int last;
+        last = urand(0, list.len - 1);
+        while (last > 0 && list.entries[last].interval < 128) begin
+          last--;
+        end
+        list.cycle = offset[last] + ((list.entries[last].interval < 128) ? 128 :
+            urand(128, int'(list.entries[last].interval)));
+      end
+    endcase
+    if (list.cycle < 128) begin
+      list.cycle = 128;
+    end
+    list.ext = urand(0, 1) ? 0 : urand(int'(list.cycle / 4), int'(list.cycle));
+    return list;
+  endfunction
+
   function automatic list_t random_list(int max_len, int min_interval, int max_interval);
     list_t  list;
     longint sum;
+    if (run_lists) begin
+      return run_list();
+    end
     list.len = urand(1, max_len);
     sum = 0;
     for (int index = 0; index < GCL_DEPTH; index++) begin
@@ -549,17 +653,34 @@ module tb_gcl_engine;
   // and the table sync would
   task automatic commit(const ref list_t list, input longint at, input bit write,
                         input bit cancel_it, output longint cancel_time);
+    int check_cycles;
     cancel_time = 0;
+    check_cycles = 0;
     if (write) begin
       store_list(!ver, list);
       sched_cfg[!ver] = cfg_of(list);
       written <= 1'b1;
+      // the list check runs now and then: its run values are not written yet, and the
+      // engine must not take them before it ends
+      if (urand(0, 1)) begin
+        check_cycles = urand(1, 20);
+        for (int index = 0; index < GCL_DEPTH; index++) begin
+          ram[!ver][index].run = {NUM_TC{gcl_run_t'($urandom)}};
+        end
+        check_busy <= 1'b1;
+      end
     end
     @(posedge clk);
     eff <= time_t'(at);
     pending <= 1'b1;
     // the engine needs some cycles to see a new effective time and build past it
     skip = 40;
+    if (check_cycles > 0) begin
+      wait_cycles(check_cycles);
+      store_list(!ver, list);
+      check_busy <= 1'b0;
+      checks_run++;
+    end
     if (cancel_it) begin
       wait_cycles(urand(20, 200));
       cancel  <= 1'b1;
@@ -651,6 +772,16 @@ module tb_gcl_engine;
     rebuild(0);
   endfunction
 
+  function automatic void count_continued(longint at);
+    int old_index;
+    int new_index;
+    old_index = find(at - 1);
+    new_index = find(at);
+    if (old_index >= 0 && new_index >= 0) begin
+      continued += $countones(timeline[old_index].gates & timeline[new_index].gates);
+    end
+  endfunction
+
   function automatic longint last_boundary(longint origin, longint period, longint at);
     if (at >= origin) begin
       return origin + ((at - origin) / period) * period;
@@ -695,7 +826,7 @@ module tb_gcl_engine;
       if (late) begin
         next.ext = 0;
       end
-      reach = (current.len == 0) ? 4000 : 8 * (current.cycle + current.ext) + 12_000;
+      reach = (current.len == 0) ? 4000 : reach_cycles * (current.cycle + current.ext) + 12_000;
       at = longint'(now) + (late ? 4000 + urand(0, 400) : reach + urand(0, 3000));
       if (cancel_it) begin
         longint cancel_time;
@@ -705,6 +836,7 @@ module tb_gcl_engine;
         skip = 40;
         rebuild(at);
         start_list(next, at);
+        count_continued(at);
         commit(next, at, 1'b1, 1'b0, at);
       end else begin
         // a commit that leaves the list unwritten changes nothing in its timeline
@@ -759,6 +891,9 @@ module tb_gcl_engine;
     for (int bank = 0; bank < 2; bank++) begin
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
+    if (run_lists) begin
+      pick_advances(1'b0);
     end
     at   = longint'(now) + 6000;
     skip = 40;
@@ -865,11 +1000,14 @@ module tb_gcl_engine;
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
     end
+    if (run_lists) begin
+      pick_advances(1'b0);
+    end
     checking = 1'b1;
     for (int round = 0; round < commits; round++) begin
       longint reach;
       next = random_list(8, 200, 1500);
-      reach = (current.len == 0) ? 4000 : 8 * (current.cycle + current.ext) + 12_000;
+      reach = (current.len == 0) ? 4000 : reach_cycles * (current.cycle + current.ext) + 12_000;
       at = longint'(now) + reach + urand(0, 3000);
       // the first rounds can cancel a list that replaces no running list
       if (urand(0, 3) == 0 || (round >= 2 && current.len == 0)) begin
@@ -956,6 +1094,9 @@ module tb_gcl_engine;
     for (int bank = 0; bank < 2; bank++) begin
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
+    if (run_lists) begin
+      pick_advances(1'b0);
     end
     at   = longint'(now) + 6000;
     skip = 40;
@@ -1146,6 +1287,19 @@ module tb_gcl_engine;
     checking = 1'b0;
   endtask
 
+  // hold and release advances up to the bound, or only at 600 and 640 ns
+  task automatic pick_advances(bit far);
+    int choices[5] = '{0, 128, 600, 640, -1};
+    hold_adv = far ? (urand(0, 1) ? 600 : 640) : choices[urand(0, 4)];
+    rel_adv  = far ? (urand(0, 1) ? 600 : 640) : choices[urand(0, 4)];
+    if (hold_adv < 0) hold_adv = urand(0, 640);
+    if (rel_adv < 0) rel_adv = urand(0, 640);
+    for (int bank = 0; bank < 2; bank++) begin
+      sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
+      sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "commit";
@@ -1177,6 +1331,27 @@ module tb_gcl_engine;
       "step_commit": run_step_commits(16, 1'b0);
       "step_cancel": run_step_commits(12, 1'b1);
       "idle_step": run_idle_steps(40);
+      "runs": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        pick_advances(1'b0);
+        run_commits(10, 1'b0, 1'b0, 1'b0);
+      end
+      "runs_cancel": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        run_cancels(16);
+      end
+      "runs_step": begin
+        run_lists = 1'b1;
+        run_steps(8);
+      end
+      "hold_far": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        pick_advances(1'b1);
+        run_commits(8, 1'b0, 1'b0, 1'b0);
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if (checks < 1000) begin
@@ -1208,11 +1383,15 @@ module tb_gcl_engine;
     if (test_name == "step_cancel" && cancels_in_hold == 0) begin
       fail("no commit was cancelled inside the hold of a step");
     end
+    if (test_name == "runs" && (cuts == 0 || stretches == 0 || continued == 0)) begin
+      fail($sformatf("%0d cut and %0d stretched cycles, %0d runs through an effective time", cuts,
+                     stretches, continued));
+    end
     if (errors == 0) begin
       $display(
-          "PASS gcl %s seed %0d: %0d checks (%0d look-ahead, %0d at openings), %0d cut and %0d stretched cycles, %0d hold cycles, %0d restores (%0d of a changed list, %0d after the join), %0d resumes, %0d late or early cycles",
+          "PASS gcl %s seed %0d: %0d checks (%0d look-ahead, %0d at openings), %0d cut and %0d stretched cycles, %0d hold cycles, %0d restores (%0d of a changed list, %0d after the join), %0d resumes, %0d late or early cycles, %0d runs through an effective time, far close withheld up to %0d cycles",
           test_name, seed, checks, ahead_checks, openings_seen, cuts, stretches, holds_seen,
-          restores, cancels_saved, cancels_joined, resumes, tolerated);
+          restores, cancels_saved, cancels_joined, resumes, tolerated, continued, far_gap_max);
     end else begin
       $display("FAIL gcl %s seed %0d: %0d errors", test_name, seed, errors);
     end

@@ -1629,7 +1629,8 @@ module tb_tx_port;
 
   // The longest window of every class after random lists go live, by a commit and by a time
   // step, against the rule computed from the entries. Lists have up to eight entries, zero
-  // intervals, and cut and stretched last entries.
+  // intervals, and cut and stretched last entries, and every fourth one has up to 256 short
+  // entries.
   task automatic run_window(int lists);
     int compared;
     compared = 0;
@@ -1639,23 +1640,41 @@ module tb_tx_port;
       longint sum;
       longint cycle_time;
       sum = 0;
-      for (int index = 0; index < $urandom_range(1, 8); index++) begin
-        gcl_entry_t entry;
-        entry.op = GCL_SET_GATES;
-        entry.gates = NUM_TC'($urandom);
-        if ($urandom_range(2) == 0) entry.gates = entry.gates | NUM_TC'($urandom);
-        entry.interval = ($urandom_range(7) == 0) ? '0 : 32'($urandom_range(200, 6000));
-        sum += longint'(entry.interval);
-        entries.push_back(entry);
+      if (round % 4 == 3) begin
+        // up to 256 entries of 128 ns and more, each class open in runs of many of them
+        int count;
+        logic [NUM_TC-1:0] gates;
+        count = $urandom_range(2, GCL_DEPTH);
+        gates = NUM_TC'($urandom);
+        for (int index = 0; index < count; index++) begin
+          gcl_entry_t entry;
+          if ($urandom_range(19) == 0) gates[$urandom_range(NUM_TC - 1)] ^= 1'b1;
+          entry.op = GCL_SET_GATES;
+          entry.gates = gates;
+          entry.interval = ($urandom_range(15) == 0) ? '0 : 32'($urandom_range(128, 300));
+          sum += longint'(entry.interval);
+          entries.push_back(entry);
+        end
+        cycle_time = sum + $urandom_range(0, 200);
+      end else begin
+        for (int index = 0; index < $urandom_range(1, 8); index++) begin
+          gcl_entry_t entry;
+          entry.op = GCL_SET_GATES;
+          entry.gates = NUM_TC'($urandom);
+          if ($urandom_range(2) == 0) entry.gates = entry.gates | NUM_TC'($urandom);
+          entry.interval = ($urandom_range(7) == 0) ? '0 : 32'($urandom_range(200, 6000));
+          sum += longint'(entry.interval);
+          entries.push_back(entry);
+        end
+        cycle_time = sum + $urandom_range(0, 3000) - 1500;
       end
-      cycle_time = sum + $urandom_range(0, 3000) - 1500;
       if (cycle_time < 500) cycle_time = 500;
       commit_list(entries, cycle_time, longint'(now) + 3000);
       for (int pass = 0; pass < 2; pass++) begin
         int waited;
         waited = 0;
         repeat (4) @(negedge clk);
-        while (!dut.u_window.valid_o && waited < 20000) begin
+        while (!dut.u_window.valid_o && waited < 40000) begin
           @(negedge clk);
           waited++;
         end
