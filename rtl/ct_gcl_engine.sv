@@ -112,8 +112,8 @@ module ct_gcl_engine
   off_t seg_dur_q, seg_dur_d;
   gcl_run_t [NUM_TC-1:0] seg_run_q, seg_run_d;
 
-  // the last segment built, from which the far close is composed: the open run of each class
-  // after it, or at the start of a cycle that has none yet, the head run of the list
+  // open run of each class after the last segment built, or the list's head run while the
+  // cycle in build has no segment yet
   gcl_run_t [NUM_TC-1:0] front_run_q, front_run_d;
   logic front_fresh_q, front_fresh_d;
   logic front_ok_q, front_ok_d;

@@ -1301,7 +1301,9 @@ module tb_tx_port;
           if (!entries[next].gates[tc]) break;
           sum += duration[next];
         end
-        if (index < entries.size()) gcl_ram[!ver][index].run[tc] = gcl_run_t'((sum > RUN_MAX) ? RUN_MAX : sum);
+        if (index < entries.size()) begin
+          gcl_ram[!ver][index].run[tc] = gcl_run_t'((sum > RUN_MAX) ? RUN_MAX : sum);
+        end
       end
     end
   endtask
