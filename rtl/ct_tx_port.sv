@@ -23,6 +23,7 @@ module ct_tx_port
     input  time_t                   commit_eff_i,
     input  logic                    commit_cancel_i,
     input  logic                    gcl_written_i,
+    input  logic                    gcl_check_busy_i,
     output logic                    gcl_rd_en_o,
     output logic                    gcl_rd_bank_o,
     output logic       [GCL_AW-1:0] gcl_rd_addr_o,
@@ -124,6 +125,7 @@ module ct_tx_port
       .commit_eff_i    (commit_eff_i),
       .commit_cancel_i (commit_cancel_i),
       .written_i       (gcl_written_i),
+      .check_busy_i    (gcl_check_busy_i),
       .tc_preempt_i    (port_cfg_i.tc_preempt),
       .busy_ns_i       (busy),
       .rd_en_o         (gcl_rd_en_o),
@@ -171,8 +173,12 @@ module ct_tx_port
     end
   end
 
+  // A frame longer than every window of its class is refused also at a check made exactly at
+  // an opening, where the close is seen from the block time a cycle earlier.
   for (genvar ctx = 0; ctx < 2; ctx++) begin : g_first
-    assign first_ok[ctx] = gate_now[head_tc[ctx]] && (need_q[ctx] <= close_now[head_tc[ctx]]);
+    assign first_ok[ctx] = gate_now[head_tc[ctx]] && (need_q[ctx] <= close_now[head_tc[ctx]])
+        && !(longest_valid && (longest[head_tc[ctx]] != '0)
+             && (GCL_WIN_W'(need_q[ctx]) > longest[head_tc[ctx]]));
   end
 
   // a context's head that is longer than every window of its class

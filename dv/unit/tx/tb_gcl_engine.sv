@@ -3,8 +3,9 @@ module tb_gcl_engine;
 
   localparam int unsigned CLK_HALF_NS = 2;
   localparam int unsigned TTC_W = 20;
-  localparam longint TTC_MAX = (1 << TTC_W) - 1;
-  localparam int unsigned WINDOW = 4;
+  // closes are counted up to this far ahead
+  localparam longint RUN_MAX = (1 << GCL_RUN_W) - 1;
+  localparam longint NEVER = 64'h1000_0000_0000_0000;
   localparam int unsigned SETTLE_CYCLES = 4;
   // resume of a list after a step: lead to the resume time, and the cycles in which the
   // window is rebuilt and closes can come early
@@ -46,19 +47,20 @@ module tb_gcl_engine;
   time_t eff = '0;
   logic cancel = 1'b0;
   logic written = 1'b0;
+  logic check_busy = 1'b0;
   logic [NUM_TC-1:0] tc_preempt = '0;
   logic [1:0][WIRE_NS_W:0] busy = '0;
   logic rd_en;
   logic rd_bank;
   logic [GCL_AW-1:0] rd_addr;
-  gcl_entry_t rd_data;
+  gcl_word_t rd_data;
   logic [NUM_TC-1:0] gate;
   logic [NUM_TC-1:0][TTC_W-1:0] ttc;
   logic [NUM_TC-1:0] gate_ahead;
   logic [NUM_TC-1:0][TTC_W-1:0] ttc_ahead;
   logic hold;
 
-  gcl_entry_t ram[2][GCL_DEPTH];
+  gcl_word_t ram[2][GCL_DEPTH];
 
   always #(CLK_HALF_NS) clk = !clk;
 
@@ -74,6 +76,7 @@ module tb_gcl_engine;
       .commit_eff_i    (eff),
       .commit_cancel_i (cancel),
       .written_i       (written),
+      .check_busy_i    (check_busy),
       .tc_preempt_i    (tc_preempt),
       .busy_ns_i       (busy),
       .rd_en_o         (rd_en),
@@ -105,6 +108,9 @@ module tb_gcl_engine;
   bit checking = 1'b0;
   longint fraction = 0;
   seg_t timeline[$];
+  // end of the open run of each class from each segment, redone when the timeline changes
+  longint run_stop[];
+  bit runs_dirty = 1'b1;
   int hold_adv = 0;
   int rel_adv = 0;
   int cuts = 0;
@@ -126,6 +132,15 @@ module tb_gcl_engine;
   int tolerated = 0;
   int cancels_in_hold = 0;
   int second_steps = 0;
+  // lists of short segments with long runs, how far ahead their commits are made, and
+  // the classes whose run goes on through an effective time
+  bit run_lists = 1'b0;
+  int checks_run = 0;
+  int reach_cycles = 8;
+  int continued = 0;
+  // longest time the far close was withheld outside a resume
+  int far_gap = 0;
+  int far_gap_max = 0;
 
   function automatic int urand(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -145,6 +160,7 @@ module tb_gcl_engine;
     seg.gates = gates;
     seg.hold  = (op == GCL_SET_AND_HOLD) ? 1'b1 : (op == GCL_SET_AND_RELEASE) ? 1'b0 : previous;
     timeline.push_back(seg);
+    runs_dirty = 1'b1;
   endfunction
 
   function automatic void emit_hold(longint start, longint stop, logic [NUM_TC-1:0] gates,
@@ -158,18 +174,24 @@ module tb_gcl_engine;
     seg.gates = gates;
     seg.hold  = hold;
     timeline.push_back(seg);
+    runs_dirty = 1'b1;
   endfunction
 
+  // A stretched cycle extends the segment that reaches the nominal end, and a cut one ends
+  // the segment in force at its end.
   function automatic void emit_cycle(const ref list_t list, input longint start,
                                      input longint length, ref bit first);
     longint offset;
     offset = 0;
     for (int index = 0; index < list.len; index++) begin
       longint stop;
-      if (offset >= length) begin
+      if (offset >= length || offset >= list.cycle) begin
         break;
       end
-      stop = (index == list.len - 1) ? length : offset + longint'(list.entries[index].interval);
+      stop = offset + longint'(list.entries[index].interval);
+      if (index == list.len - 1 || stop >= list.cycle) begin
+        stop = (length > list.cycle) ? length : list.cycle;
+      end
       if (stop > length) begin
         stop = length;
       end
@@ -237,23 +259,78 @@ module tb_gcl_engine;
     return (index < 0) ? 1'b0 : timeline[index].hold;
   endfunction
 
-  function automatic longint close_of(int first, int tc);
-    longint value;
-    value = timeline[first].stop;
-    for (int index = first; index < first + WINDOW && index < timeline.size(); index++) begin
-      if (!timeline[index].gates[tc]) begin
-        break;
+  // A run that reaches the end of the reference timeline, far beyond any counted close, never
+  // closes.
+  function automatic void refresh_runs();
+    int count;
+    count = timeline.size();
+    run_stop = new[count * NUM_TC];
+    for (int index = count - 1; index >= 0; index--) begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        longint value;
+        value = timeline[index].stop;
+        if (index == count - 1) begin
+          value = NEVER;
+        end else if (timeline[index+1].start == timeline[index].stop &&
+                     timeline[index+1].gates[tc]) begin
+          value = run_stop[(index+1)*NUM_TC+tc];
+        end
+        run_stop[index*NUM_TC+tc] = value;
       end
-      value = timeline[index].stop;
     end
-    return value;
+    runs_dirty = 1'b0;
+  endfunction
+
+  // end of the unbroken open run of a class from a segment in which it is open
+  function automatic longint close_of(int first, int tc);
+    if (runs_dirty) begin
+      refresh_runs();
+    end
+    return run_stop[first*NUM_TC+tc];
   endfunction
 
   function automatic longint clamp_ttc(longint value);
-    if (value > TTC_MAX) begin
-      return TTC_MAX;
+    if (value > RUN_MAX) begin
+      return RUN_MAX;
     end
     return (value < 0) ? 0 : value;
+  endfunction
+
+  // Run values of a list as the list check writes them: for each entry and class, the open
+  // time after the entry's segment up to the first closed segment of the same cycle.
+  function automatic void store_list(bit bank, const ref list_t list);
+    longint duration[GCL_DEPTH];
+    longint offset;
+    offset = 0;
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      duration[index] = 0;
+      if (index < list.len && list.cycle > 0 && offset < list.cycle) begin
+        longint stop;
+        stop = offset + longint'(list.entries[index].interval);
+        if (index == list.len - 1 || stop > list.cycle) begin
+          stop = list.cycle;
+        end
+        duration[index] = stop - offset;
+        offset = stop;
+      end
+    end
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      ram[bank][index].entry = list.entries[index];
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        longint sum;
+        sum = 0;
+        for (int next = index + 1; next < list.len; next++) begin
+          if (duration[next] == 0) begin
+            continue;
+          end
+          if (!list.entries[next].gates[tc]) begin
+            break;
+          end
+          sum += duration[next];
+        end
+        ram[bank][index].run[tc] = gcl_run_t'((sum > RUN_MAX) ? RUN_MAX : sum);
+      end
+    end
   endfunction
 
   function automatic logic [NUM_TC-1:0] gates_at(longint at);
@@ -291,14 +368,14 @@ module tb_gcl_engine;
   // The look-ahead view of edge j + 1 shows the gates at now(j - 1) + lead. Its closes are
   // measured from the latest of now(j - 1) + lead - 4, 1 ns before a gate that opens inside
   // the lead, and now(j - 1) plus the busy time of the class's stream. Checked while the
-  // look-ahead segment is the current or the next one, so the engine window holds the run.
+  // look-ahead segment is at most four past the current one, so the window holds it.
   task automatic check_ahead();
     int current;
     int ahead;
     longint base_ns;
     current = find(now_hist[2]);
     ahead   = find(now_hist[2] + longint'(EGRESS_LEAD_NS));
-    if (current < 0 || ahead < 0 || ahead > current + 1) begin
+    if (current < 0 || ahead < 0 || ahead > current + 4) begin
       return;
     end
     ahead_checks++;
@@ -308,6 +385,7 @@ module tb_gcl_engine;
     end
     for (int tc = 0; tc < NUM_TC; tc++) begin
       longint expected;
+      longint close;
       expected = 0;
       if (timeline[ahead].gates[tc]) begin
         base_ns = now_hist[2] + longint'(EGRESS_LEAD_NS) - 4;
@@ -319,7 +397,11 @@ module tb_gcl_engine;
         if (now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]) > base_ns) begin
           base_ns = now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]);
         end
-        expected = clamp_ttc(close_of(ahead, tc) - base_ns);
+        close = close_of(ahead, tc);
+        if (close > now_hist[2] + RUN_MAX) begin
+          close = now_hist[2] + RUN_MAX;
+        end
+        expected = clamp_ttc(close - base_ns);
       end
       if (cycle <= early_until && longint'(ttc_ahead[tc]) <= expected) begin
         expected = longint'(ttc_ahead[tc]);
@@ -425,6 +507,10 @@ module tb_gcl_engine;
     end else if (checking && rst_n) begin
       check_outputs();
     end
+    far_gap = (dut.far_valid || dut.gen_q == dut.G_RESUME || !checking) ? 0 : far_gap + 1;
+    if (far_gap > far_gap_max) begin
+      far_gap_max = far_gap;
+    end
   end
 
   task automatic wait_cycles(int count);
@@ -437,9 +523,100 @@ module tb_gcl_engine;
     end
   endtask
 
+  // Lists of up to 256 entries of 128 ns and somewhat longer, with zero intervals now and
+  // then. Each class follows one pattern, the patterns dealt out at random: open in every
+  // entry, in all but one, in runs of up to 256 and of up to 64 entries, in every other
+  // entry, never, at both ends of the cycle only, and at random.
+  function automatic list_t run_list();
+    list_t list;
+    longint offset[GCL_DEPTH];
+    longint sum;
+    int kinds[NUM_TC];
+    int zeros;
+    list.len = urand(0, 1) ? urand(200, GCL_DEPTH) : urand(1, GCL_DEPTH);
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      list.entries[index] = '0;
+    end
+    sum = 0;
+    zeros = 0;
+    for (int index = 0; index < list.len; index++) begin
+      int pick;
+      pick = urand(0, 9);
+      offset[index] = sum;
+      if (pick == 9 && zeros < 3 && index < list.len - 1) begin
+        list.entries[index].interval = '0;
+        zeros++;
+      end else begin
+        list.entries[index].interval = 32'((pick < 6) ? 128 : urand(129, 400));
+        zeros = 0;
+      end
+      sum += longint'(list.entries[index].interval);
+      list.entries[index].op = (urand(0, 9) < 7) ? GCL_SET_GATES :
+          (urand(0, 1) ? GCL_SET_AND_HOLD : GCL_SET_AND_RELEASE);
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      kinds[tc] = tc;
+    end
+    kinds.shuffle();
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      int left;
+      bit open;
+      int closed_at;
+      int head_len;
+      int tail_len;
+      left = 0;
+      open = 1'b0;
+      closed_at = urand(0, list.len - 1);
+      head_len = urand(1, (list.len + 1) / 2);
+      tail_len = urand(1, (list.len + 1) / 2);
+      for (int index = 0; index < list.len; index++) begin
+        bit gate;
+        if (left == 0) begin
+          open = !open;
+          left = (kinds[tc] == 2) ? (open ? urand(1, 256) : urand(1, 4)) :
+              (open ? urand(1, 64) : urand(1, 3));
+        end
+        left--;
+        case (kinds[tc])
+          0: gate = 1'b1;
+          1: gate = index != closed_at;
+          2, 6: gate = open;
+          3: gate = index % 2 == 0;
+          4: gate = 1'b0;
+          5: gate = index < head_len || index >= list.len - tail_len;
+          default: gate = urand(0, 9) < 7;
+        endcase
+        list.entries[index].gates[tc] = gate;
+      end
+    end
+    // the cycle ends with the last entry, stretches it, or ends inside an earlier entry
+    // of 128 ns or more, after which no entry forms a segment
+    case (urand(0, 2))
+      0: list.cycle = sum;
+      1: list.cycle = sum + urand(0, 300);
+      default: begin
+        int last;
+        last = urand(0, list.len - 1);
+        while (last > 0 && list.entries[last].interval < 128) begin
+          last--;
+        end
+        list.cycle = offset[last] + ((list.entries[last].interval < 128) ? 128 :
+            urand(128, int'(list.entries[last].interval)));
+      end
+    endcase
+    if (list.cycle < 128) begin
+      list.cycle = 128;
+    end
+    list.ext = urand(0, 1) ? 0 : urand(int'(list.cycle / 4), int'(list.cycle));
+    return list;
+  endfunction
+
   function automatic list_t random_list(int max_len, int min_interval, int max_interval);
     list_t  list;
     longint sum;
+    if (run_lists) begin
+      return run_list();
+    end
     list.len = urand(1, max_len);
     sum = 0;
     for (int index = 0; index < GCL_DEPTH; index++) begin
@@ -476,19 +653,34 @@ module tb_gcl_engine;
   // and the table sync would
   task automatic commit(const ref list_t list, input longint at, input bit write,
                         input bit cancel_it, output longint cancel_time);
+    int check_cycles;
     cancel_time = 0;
+    check_cycles = 0;
     if (write) begin
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = list.entries[index];
-      end
+      store_list(!ver, list);
       sched_cfg[!ver] = cfg_of(list);
       written <= 1'b1;
+      // the list check runs now and then: its run values are not written yet, and the
+      // engine must not take them before it ends
+      if (urand(0, 1)) begin
+        check_cycles = urand(1, 20);
+        for (int index = 0; index < GCL_DEPTH; index++) begin
+          ram[!ver][index].run = {NUM_TC{gcl_run_t'($urandom)}};
+        end
+        check_busy <= 1'b1;
+      end
     end
     @(posedge clk);
     eff <= time_t'(at);
     pending <= 1'b1;
     // the engine needs some cycles to see a new effective time and build past it
     skip = 40;
+    if (check_cycles > 0) begin
+      wait_cycles(check_cycles);
+      store_list(!ver, list);
+      check_busy <= 1'b0;
+      checks_run++;
+    end
     if (cancel_it) begin
       wait_cycles(urand(20, 200));
       cancel  <= 1'b1;
@@ -546,6 +738,7 @@ module tb_gcl_engine;
   function automatic void rebuild(longint switch_time);
     int first;
     timeline = prefix;
+    runs_dirty = 1'b1;
     first = timeline.size();
     if (current.len == 0 || current.cycle == 0) begin
       emit(base, (switch_time > 0) ? switch_time : 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES,
@@ -577,6 +770,16 @@ module tb_gcl_engine;
     build_start = at;
     clip_before = 0;
     rebuild(0);
+  endfunction
+
+  function automatic void count_continued(longint at);
+    int old_index;
+    int new_index;
+    old_index = find(at - 1);
+    new_index = find(at);
+    if (old_index >= 0 && new_index >= 0) begin
+      continued += $countones(timeline[old_index].gates & timeline[new_index].gates);
+    end
   endfunction
 
   function automatic longint last_boundary(longint origin, longint period, longint at);
@@ -623,7 +826,7 @@ module tb_gcl_engine;
       if (late) begin
         next.ext = 0;
       end
-      reach = (current.len == 0) ? 4000 : 8 * (current.cycle + current.ext) + 12_000;
+      reach = (current.len == 0) ? 4000 : reach_cycles * (current.cycle + current.ext) + 12_000;
       at = longint'(now) + (late ? 4000 + urand(0, 400) : reach + urand(0, 3000));
       if (cancel_it) begin
         longint cancel_time;
@@ -633,6 +836,7 @@ module tb_gcl_engine;
         skip = 40;
         rebuild(at);
         start_list(next, at);
+        count_continued(at);
         commit(next, at, 1'b1, 1'b0, at);
       end else begin
         // a commit that leaves the list unwritten changes nothing in its timeline
@@ -660,6 +864,7 @@ module tb_gcl_engine;
     while (timeline.size() > 1 && timeline[0].stop <= at - 20_000) begin
       void'(timeline.pop_front());
     end
+    runs_dirty = 1'b1;
   endfunction
 
   function automatic void cut_at(longint at);
@@ -669,6 +874,7 @@ module tb_gcl_engine;
     if (timeline.size() > 0 && timeline[$].stop > at) begin
       timeline[$].stop = at;
     end
+    runs_dirty = 1'b1;
   endfunction
 
   // time steps restart the running list at its next boundary after a closed gap
@@ -685,6 +891,9 @@ module tb_gcl_engine;
     for (int bank = 0; bank < 2; bank++) begin
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
+    if (run_lists) begin
+      pick_advances(1'b0);
     end
     at   = longint'(now) + 6000;
     skip = 40;
@@ -742,9 +951,7 @@ module tb_gcl_engine;
   task automatic commit_cancel_at(const ref list_t list, input longint at, input longint target,
                                   output longint cancel_time, output logic [NUM_TC-1:0] held_gates,
                                   output bit held_hold);
-    for (int index = 0; index < GCL_DEPTH; index++) begin
-      ram[!ver][index] = list.entries[index];
-    end
+    store_list(!ver, list);
     sched_cfg[!ver] = cfg_of(list);
     written <= 1'b1;
     @(posedge clk);
@@ -793,11 +1000,14 @@ module tb_gcl_engine;
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
     end
+    if (run_lists) begin
+      pick_advances(1'b0);
+    end
     checking = 1'b1;
     for (int round = 0; round < commits; round++) begin
       longint reach;
       next = random_list(8, 200, 1500);
-      reach = (current.len == 0) ? 4000 : 8 * (current.cycle + current.ext) + 12_000;
+      reach = (current.len == 0) ? 4000 : reach_cycles * (current.cycle + current.ext) + 12_000;
       at = longint'(now) + reach + urand(0, 3000);
       // the first rounds can cancel a list that replaces no running list
       if (urand(0, 3) == 0 || (round >= 2 && current.len == 0)) begin
@@ -885,6 +1095,9 @@ module tb_gcl_engine;
       sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
       sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
     end
+    if (run_lists) begin
+      pick_advances(1'b0);
+    end
     at   = longint'(now) + 6000;
     skip = 40;
     rebuild(at);
@@ -932,9 +1145,7 @@ module tb_gcl_engine;
       skip = 40;
       rebuild(at);
       start_list(next, at);
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = next.entries[index];
-      end
+      store_list(!ver, next);
       sched_cfg[!ver] = cfg_of(next);
       written <= 1'b1;
       @(posedge clk);
@@ -1060,6 +1271,7 @@ module tb_gcl_engine;
   // steps while no list runs: every gate stays open throughout
   task automatic run_idle_steps(int steps);
     timeline.delete();
+    runs_dirty = 1'b1;
     emit(0, 64'h7fff_ffff_ffff_ffff, '1, GCL_SET_GATES, 1'b1);
     checking = 1'b1;
     for (int round = 0; round < steps; round++) begin
@@ -1073,6 +1285,19 @@ module tb_gcl_engine;
     end
     wait_cycles(200);
     checking = 1'b0;
+  endtask
+
+  // hold and release advances up to the bound, or only at 600 and 640 ns
+  task automatic pick_advances(bit far);
+    int choices[5] = '{0, 128, 600, 640, -1};
+    hold_adv = far ? (urand(0, 1) ? 600 : 640) : choices[urand(0, 4)];
+    rel_adv  = far ? (urand(0, 1) ? 600 : 640) : choices[urand(0, 4)];
+    if (hold_adv < 0) hold_adv = urand(0, 640);
+    if (rel_adv < 0) rel_adv = urand(0, 640);
+    for (int bank = 0; bank < 2; bank++) begin
+      sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
+      sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
   endtask
 
   initial begin
@@ -1106,6 +1331,27 @@ module tb_gcl_engine;
       "step_commit": run_step_commits(16, 1'b0);
       "step_cancel": run_step_commits(12, 1'b1);
       "idle_step": run_idle_steps(40);
+      "runs": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        pick_advances(1'b0);
+        run_commits(10, 1'b0, 1'b0, 1'b0);
+      end
+      "runs_cancel": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        run_cancels(16);
+      end
+      "runs_step": begin
+        run_lists = 1'b1;
+        run_steps(8);
+      end
+      "hold_far": begin
+        run_lists = 1'b1;
+        reach_cycles = 2;
+        pick_advances(1'b1);
+        run_commits(8, 1'b0, 1'b0, 1'b0);
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if (checks < 1000) begin
@@ -1137,11 +1383,15 @@ module tb_gcl_engine;
     if (test_name == "step_cancel" && cancels_in_hold == 0) begin
       fail("no commit was cancelled inside the hold of a step");
     end
+    if (test_name == "runs" && (cuts == 0 || stretches == 0 || continued == 0)) begin
+      fail($sformatf("%0d cut and %0d stretched cycles, %0d runs through an effective time", cuts,
+                     stretches, continued));
+    end
     if (errors == 0) begin
       $display(
-          "PASS gcl %s seed %0d: %0d checks (%0d look-ahead, %0d at openings), %0d cut and %0d stretched cycles, %0d hold cycles, %0d restores (%0d of a changed list, %0d after the join), %0d resumes, %0d late or early cycles",
+          "PASS gcl %s seed %0d: %0d checks (%0d look-ahead, %0d at openings), %0d cut and %0d stretched cycles, %0d hold cycles, %0d restores (%0d of a changed list, %0d after the join), %0d resumes, %0d late or early cycles, %0d runs through an effective time, far close withheld up to %0d cycles",
           test_name, seed, checks, ahead_checks, openings_seen, cuts, stretches, holds_seen,
-          restores, cancels_saved, cancels_joined, resumes, tolerated);
+          restores, cancels_saved, cancels_joined, resumes, tolerated, continued, far_gap_max);
     end else begin
       $display("FAIL gcl %s seed %0d: %0d errors", test_name, seed, errors);
     end
