@@ -168,6 +168,12 @@ class ct_model;
   expect_e             syncing;
   expect_e             last_done;
   bit                  last_arm_error;
+  bit                  last_refused;
+  port_mask_t          refused_ports;
+  bit                  list_refusing;
+  bit                  refusal_unknown;
+  bit                  irq_error_unknown;
+  longint              list_check_ns;
   int unsigned         commit_count;
   longint              arm_ns;
   longint              flip_ns;
@@ -215,6 +221,7 @@ class ct_model;
     learn_capacity    = 512;
     sid_capacity      = 1024;
     arm_settle_ns     = 400;
+    list_check_ns     = 2_600;
     refresh_may_drop  = 0;
     learn_queue_depth = 4;
     learn_burst_ns    = 100;
@@ -246,6 +253,11 @@ class ct_model;
     syncing        = EXP_NO;
     last_done      = EXP_NO;
     last_arm_error = 0;
+    last_refused   = 0;
+    refused_ports  = '0;
+    list_refusing  = 0;
+    refusal_unknown = 0;
+    irq_error_unknown = 0;
     commit_count   = 0;
     arm_ns         = -1_000_000;
     flip_ns        = -1_000_000;
@@ -349,9 +361,50 @@ class ct_model;
     irq_status[IRQ_COMMIT_DONE] = 1'b1;
   endfunction
 
-  // the engine needs up to a hundred cycles to settle an arm, and reads as armed meanwhile
+  // The engine needs up to a hundred cycles to settle an arm, and reads as armed meanwhile. A
+  // commit that the list check refuses stays armed for up to 800 cycles.
   function bit arm_settling();
-    return now_ns < arm_ns + arm_settle_ns;
+    return now_ns < arm_ns + (list_refusing ? list_check_ns : arm_settle_ns);
+  endfunction
+
+  // ports with a hold or release advance above the limit, which refuse an ARM at once
+  function port_mask_t advance_refusals();
+    port_mask_t ports;
+    ports = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (longint'(admin.sched[p].hold_adv) > HOLD_ADV_LIMIT_NS ||
+          longint'(admin.sched[p].rel_adv) > HOLD_ADV_LIMIT_NS)
+        ports[p] = 1'b1;
+    end
+    return ports;
+  endfunction
+
+  // written ports whose list fails the check at ARM
+  function port_mask_t list_refusals();
+    port_mask_t ports;
+    ports = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (gcl_written[p] && ct_window::refused(gcl_list(admin, p))) ports[p] = 1'b1;
+    end
+    return ports;
+  endfunction
+
+  // A CANCEL stops the list check without a refusal. The check may already have ended, so
+  // the refusal bits are left open until the next ARM.
+  function void cancel_check();
+    list_refusing = 0;
+    refusal_unknown = 1;
+    irq_error_unknown = 1;
+  endfunction
+
+  // an accepted ARM write clears the done bit, also when the arm fails
+  function void refuse(port_mask_t ports);
+    last_done = EXP_NO;
+    last_arm_error = 1;
+    last_refused = 1;
+    refused_ports = ports;
+    arm_failed = 1;
+    irq_status[IRQ_COMMIT_ERROR] = 1'b1;
   endfunction
 
   // COMMIT_TIME and the block time are unsigned, so a base time written below zero reads as a
@@ -359,23 +412,37 @@ class ct_model;
   function void arm(longint now);
     logic [63:0] target;
     logic [63:0] steps;
-    arm_ns     = now;
-    arm_failed = 0;
-    target     = 64'(now) + 64'(COMMIT_LEAD_NS);
+    arm_ns        = now;
+    arm_failed    = 0;
+    list_refusing = 0;
+    refusal_unknown = 0;
+    target        = 64'(now) + 64'(COMMIT_LEAD_NS);
+    if (advance_refusals() != 0) begin
+      refuse(advance_refusals());
+      return;
+    end
     if (commit_time >= target) begin
       effective = commit_time;
     end else if (commit_cycle == 0) begin
-      last_arm_error = 1;
-      arm_failed = 1;
-      irq_status[IRQ_COMMIT_ERROR] = 1'b1;
+      refuse('0);
+      last_refused = 0;
       return;
     end else begin
       steps     = (target - commit_time + 64'(commit_cycle) - 1) / 64'(commit_cycle);
       effective = commit_time + steps * 64'(commit_cycle);
     end
+    last_done = EXP_NO;
+
+    // the ARM is taken and then withdrawn once the list check has seen a bad list
+    if (list_refusals() != 0) begin
+      refuse(list_refusals());
+      list_refusing = 1;
+      return;
+    end
     armed          = 1;
     last_arm_error = 0;
-    last_done      = EXP_NO;
+    last_refused   = 0;
+    refused_ports  = '0;
   endfunction
 
   // register helpers
@@ -532,6 +599,7 @@ class ct_model;
     case (addr)
       REG_IRQ_STATUS: begin
         irq_status &= ~data;
+        if (data[IRQ_COMMIT_ERROR]) irq_error_unknown = 0;
         if (data[IRQ_COMMIT_DONE] && irq_done_exp == EXP_YES) irq_done_exp = EXP_NO;
         if (data[IRQ_TABLE_DONE] && irq_table_exp == EXP_YES) irq_table_exp = EXP_NO;
         if (data[IRQ_LATENT_ERROR]) tsn.latent_irq = ALARM_NO;
@@ -548,6 +616,8 @@ class ct_model;
           arm(now);
         end else if (data[1] && armed) begin
           armed = 0;
+        end else if (data[1] && list_refusing && arm_settling()) begin
+          cancel_check();
         end
       end
       REG_TBL_CMD: begin
@@ -631,7 +701,7 @@ class ct_model;
           mask[IRQ_LATENT_ERROR] = tsn.latent_irq == ALARM_YES ||
               (tsn.latent_irq == ALARM_NO && !tsn.latent_test_open());
           if (observed[IRQ_LATENT_ERROR] && tsn.latent_irq == ALARM_MAYBE) tsn.latent_irq = ALARM_YES;
-          if (arm_settling()) mask[IRQ_COMMIT_ERROR] = 1'b0;
+          if (arm_settling() || irq_error_unknown) mask[IRQ_COMMIT_ERROR] = 1'b0;
           mask[31:4] = '0;
           if (observed[IRQ_COMMIT_DONE] && irq_done_exp == EXP_ANY) sync_seen_done();
           if (observed[IRQ_TABLE_DONE] && irq_table_exp == EXP_ANY) irq_table_exp = EXP_YES;
@@ -645,10 +715,14 @@ class ct_model;
         REG_COMMIT_CYCLE: exp = commit_cycle;
         REG_COMMIT_CTRL: exp = '0;
         REG_COMMIT_STATUS: begin
-          exp = {28'd0, last_arm_error, last_done == EXP_YES, syncing == EXP_YES, armed};
+          exp = {16'd0, refused_ports, 3'd0, last_refused, last_arm_error, last_done == EXP_YES,
+                 syncing == EXP_YES, armed};
           mask = {
-            28'hfffffff,
-            !arm_settling(),
+            16'hffff,
+            (arm_settling() || refusal_unknown) ? 8'h00 : 8'hff,
+            3'b111,
+            !arm_settling() && !refusal_unknown,
+            !arm_settling() && !refusal_unknown,
             last_done != EXP_ANY,
             syncing != EXP_ANY,
             !near_flip && !(arm_failed && arm_settling())

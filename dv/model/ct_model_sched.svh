@@ -14,8 +14,13 @@ localparam logic [15:0] REG_CLASS_CNT_BASE = 16'h2400;
 localparam logic [15:0] REG_CLASS_CNT_STRIDE = 16'h0040;
 
 localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
-localparam int unsigned GUARD_WINDOW_SEGMENTS = 4;
-localparam int unsigned DECISION_SEGMENTS = 5;
+// E(c) - t and L(c) saturate here
+localparam longint CLOSE_LIMIT_NS = 262_143;
+// list check at ARM, and the largest hold or release advance a commit accepts
+localparam longint GCL_MIN_SEGMENT_NS = 128;
+localparam int unsigned GCL_ZERO_RUN_LIMIT = 12;
+localparam longint HOLD_ADV_LIMIT_NS = 640;
+localparam int unsigned DECISION_SEGMENTS = 7;
 localparam int unsigned WIRE_EXTRA_BYTES = 24;
 localparam int unsigned WIRE_PAD_BYTES = 60;
 localparam longint GCL_RESUME_NS = 4096;
@@ -241,9 +246,10 @@ class ct_gate_timeline;
 
   // The old list reaches the effective time by stretching the cycle before it or by cutting the
   // cycle that covers it. A cycle decided before the effective time was known is never
-  // stretched. doubt is set when known_ns falls too near a decision to tell.
+  // stretched. The design may know the effective time up to early_ns before known_ns, and
+  // doubt is set when that span falls too near a decision to tell.
   function void commit(ct_gcl list, longint effective_ns, longint known_ns, longint margin_ns,
-                       output bit stretched, output bit doubt);
+                       longint early_ns, output bit stretched, output bit doubt);
     ct_gate_run old;
     ct_gate_run fresh;
     longint last_start;
@@ -262,7 +268,7 @@ class ct_gate_timeline;
         if (known_ns + margin_ns <= decision) begin
           old.stretch_from_ns = previous_start;
           stretched = 1;
-        end else if (known_ns <= decision + margin_ns) begin
+        end else if (known_ns - early_ns <= decision + margin_ns) begin
           doubt = 1;
         end
       end
@@ -324,6 +330,7 @@ class ct_sched_model;
   ct_gate_timeline line       [NUM_PORTS];
   ct_gate_timeline view       [NUM_PORTS][$];
   longint          known_ns   [NUM_PORTS][$];
+  longint          early_ns   [NUM_PORTS][$];
   int              view_epoch [NUM_PORTS][$];
   speed_e          speed      [NUM_PORTS];
   longint          hold_adv_ns[NUM_PORTS];
@@ -346,9 +353,11 @@ class ct_sched_model;
       line[p] = new();
       view[p].delete();
       known_ns[p].delete();
+      early_ns[p].delete();
       view_epoch[p].delete();
       view[p].push_back(line[p].copy());
       known_ns[p].push_back(0);
+      early_ns[p].push_back(0);
       view_epoch[p].push_back(0);
       before_commit[p] = null;
       speed[p] = (p < 2) ? SPEED_10G : SPEED_1G;
@@ -357,9 +366,11 @@ class ct_sched_model;
     end
   endfunction
 
-  function void note_view(int port, longint known_at);
+  // a view the design holds from known_at at the latest and from known_at - early at the earliest
+  function void note_view(int port, longint known_at, longint early = 0);
     view[port].push_back(line[port].copy());
     known_ns[port].push_back(known_at);
+    early_ns[port].push_back(early);
     view_epoch[port].push_back(step_cycle.size());
   endfunction
 
@@ -379,11 +390,11 @@ class ct_sched_model;
 
   // a commit that wrote this port's list; returns 0 when its outcome is in doubt
   function bit commit(int port, ct_gcl list, longint effective_ns, longint known_at,
-                      output bit stretched);
+                      output bit stretched, input longint early = 0);
     bit doubt;
     before_commit[port] = line[port].copy();
-    line[port].commit(list, effective_ns, known_at, decision_margin_ns, stretched, doubt);
-    note_view(port, known_at);
+    line[port].commit(list, effective_ns, known_at, decision_margin_ns, early, stretched, doubt);
+    note_view(port, known_at, early);
     return !doubt;
   endfunction
 
@@ -448,12 +459,15 @@ class ct_sched_model;
     foreach (line[p]) note_view(p, step_ns);
   endfunction
 
-  // the timeline the design knew at a time
-  function ct_gate_timeline known_view(int port, longint as_of, int epoch = -1);
+  // the timeline the design knew at a time, or could already know with earliest set
+  function ct_gate_timeline known_view(int port, longint as_of, int epoch = -1,
+                                       bit earliest = 0);
     if (epoch < 0) epoch = step_cycle.size();
     for (int i = view[port].size() - 1; i > 0; i--) begin
+      longint from;
       if (view_epoch[port][i] > epoch) continue;
-      if (view_epoch[port][i] < epoch || as_of >= known_ns[port][i]) return view[port][i];
+      from = known_ns[port][i] - (earliest ? early_ns[port][i] : 0);
+      if (view_epoch[port][i] < epoch || as_of >= from) return view[port][i];
     end
     return view[port][0];
   endfunction
@@ -462,19 +476,25 @@ class ct_sched_model;
     return line_of(port, epoch).segment(t);
   endfunction
 
-  // close time of a class seen from t on a window of four segments, or -1 when it is closed
+  // Close time of a class seen from t, or -1 when it is closed at t. The open run is followed
+  // segment by segment in time order, through the cycle wrap and a pending commit, up to the
+  // saturation of E(c) - t. A run that reaches a segment the model cannot predict is taken as
+  // open to the limit.
   static function longint close_time(ct_gate_timeline timeline, int tc, longint t);
     gate_segment_t s;
     longint close;
+    longint limit;
     s = timeline.segment(t);
     if (!s.gates[tc]) return -1;
+    limit = t + CLOSE_LIMIT_NS;
     close = s.end_ns;
-    for (int i = 1; i < GUARD_WINDOW_SEGMENTS && close != SCHED_NEVER_NS; i++) begin
+    while (close < limit) begin
       s = timeline.segment(close);
-      if (!s.gates[tc]) break;
+      if (s.uncertain) return limit;
+      if (!s.gates[tc] || s.end_ns <= close) break;
       close = s.end_ns;
     end
-    return close;
+    return (close < limit) ? close : limit;
   endfunction
 
   // The start rule for a first beat valid in cycle m, given now(m - 2) and now(m - 3). A start
@@ -483,9 +503,14 @@ class ct_sched_model;
                          longint slack_ns, output string why, input int epoch = -1);
     bit pass_now;
     bit pass_before;
+    ct_gate_timeline early;
     pass_now = start_rule(known_view(port, check_ns, epoch), port, tc, length, check_ns, base_ns,
                           why);
     if (pass_now) return 1;
+    early = known_view(port, check_ns, epoch, 1);
+    if (early != known_view(port, check_ns, epoch) &&
+        start_rule(early, port, tc, length, check_ns, base_ns, why))
+      return 1;
     pass_before = start_rule(known_view(port, check_ns - slack_ns, epoch), port, tc, length,
                              check_ns, base_ns, why);
     return pass_before;
@@ -535,16 +560,6 @@ class ct_sched_model;
     return opened;
   endfunction
 
-  // hold state at x as seen from t, on the window of four segments
-  static function bit hold_in_window(ct_gate_timeline schedule, longint t, longint x);
-    gate_segment_t s;
-    s = schedule.segment(t);
-    for (int i = 1; i < GUARD_WINDOW_SEGMENTS && x >= s.end_ns; i++) begin
-      s = schedule.segment(s.end_ns);
-    end
-    return s.hold;
-  endfunction
-
   // hold_o in cycle m from now(m - 2), or -1 where the timeline is not predicted
   function int hold_expected(int port, longint check_ns, int epoch = -1);
     return hold_on(line_of(port, epoch), port, check_ns);
@@ -562,10 +577,10 @@ class ct_sched_model;
     if (s.uncertain) return -1;
     s = schedule.segment(check_ns + hold_adv_ns[port]);
     if (s.uncertain) return -1;
+    ahead_hold = s.hold;
     s = schedule.segment(check_ns + rel_adv_ns[port]);
     if (s.uncertain) return -1;
-    ahead_hold    = hold_in_window(schedule, check_ns, check_ns + hold_adv_ns[port]);
-    ahead_release = hold_in_window(schedule, check_ns, check_ns + rel_adv_ns[port]);
+    ahead_release = s.hold;
     if (hold_adv_ns[port] >= rel_adv_ns[port]) level = ahead_hold || ahead_release;
     else level = ahead_hold && ahead_release;
     s = schedule.segment(check_ns);
@@ -675,7 +690,7 @@ typedef enum int {
   DISCARD_NO_WINDOW
 } discard_e;
 
-// longest window of a class and the discard of frames that fit none
+// longest window of a class, the discard of frames that fit none, and the list check at ARM
 class ct_window;
   // durations of the segments of one cycle of a list, in order
   static function void segments(ct_gcl list, ref longint length[$],
@@ -696,33 +711,65 @@ class ct_window;
     end
   endfunction
 
-  // L(c): the longest run of up to four segments open for the class, across the cycle wrap
+  // L(c): the longest unbroken open run of the class over two cycles laid end to end, so that a
+  // run across the wrap is seen whole. SCHED_NEVER_NS when every segment opens the class, 0 when
+  // none does.
   static function longint longest_ns(ct_gcl list, int tc);
     longint length[$];
     logic [NUM_TC-1:0] gates[$];
     longint best;
+    longint run;
+    int open;
     if (list == null || !list.running()) return 0;
     segments(list, length, gates);
+    open = 0;
+    foreach (gates[i]) if (gates[i][tc]) open++;
+    if (open == 0) return 0;
+    if (open == gates.size()) return SCHED_NEVER_NS;
     best = 0;
-    foreach (length[i]) begin
-      longint run;
-      run = 0;
-      for (int k = 0; k < GUARD_WINDOW_SEGMENTS; k++) begin
-        int at;
-        at = (i + k) % length.size();
-        if (!gates[at][tc]) break;
-        run += length[at];
-        if (run > best) best = run;
-      end
+    run = 0;
+    for (int i = 0; i < 2 * gates.size(); i++) begin
+      int at;
+      at = i % gates.size();
+      run = gates[at][tc] ? run + length[at] : 0;
+      if (run > best) best = run;
     end
-    return best;
+    return (best < CLOSE_LIMIT_NS) ? best : CLOSE_LIMIT_NS;
   endfunction
 
-  // a class that no segment opens keeps its frames
+  // a class that no segment opens keeps its frames, and so does one that every segment opens
   static function bit never_fits(ct_gcl list, int tc, int length, speed_e speed);
     longint longest;
     longest = longest_ns(list, tc);
-    if (longest == 0) return 0;
+    if (longest == 0 || longest == SCHED_NEVER_NS) return 0;
     return ct_wire::frame_ns(length, speed) + longint'(GUARD_MARGIN_NS) > longest;
+  endfunction
+
+  // The check of a written list at ARM. Every segment of a nominal cycle lasts at least
+  // GCL_MIN_SEGMENT_NS, and of the entries up to the one whose segment reaches the cycle end, no
+  // more than GCL_ZERO_RUN_LIMIT in a row form no segment. The entry that reaches the end forms
+  // a segment, so a row never continues across the wrap.
+  static function bit refused(ct_gcl list);
+    longint from;
+    int empty;
+    if (list == null || !list.running()) return 0;
+    from = 0;
+    empty = 0;
+    foreach (list.entry[i]) begin
+      longint start_at;
+      longint to;
+      start_at = from;
+      from += longint'(list.entry[i].interval);
+      to = (i == list.entry.size() - 1 || from > list.cycle_ns) ? list.cycle_ns : from;
+      if (to <= start_at) begin
+        empty++;
+        if (empty > GCL_ZERO_RUN_LIMIT) return 1;
+        continue;
+      end
+      empty = 0;
+      if (to - start_at < GCL_MIN_SEGMENT_NS) return 1;
+      if (to == list.cycle_ns) break;
+    end
+    return 0;
   endfunction
 endclass

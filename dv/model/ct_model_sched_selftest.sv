@@ -28,6 +28,10 @@ module ct_model_sched_selftest;
           "port %0d gates at %0d: %02x, expected %02x", port, t, s.gates, expected));
   endfunction
 
+  function automatic longint close_at(int port, int tc, longint t);
+    return ct_sched_model::close_time(sched.line[port], tc, t);
+  endfunction
+
   function automatic bit start_ok(int port, int tc, int length, longint t);
     string why;
     return sched.may_start(port, tc, length, t, t, 0, why);
@@ -122,7 +126,7 @@ module ct_model_sched_selftest;
 
   // The new list lands 150 ns after an old boundary. A 200 ns extension stretches the previous
   // cycle and a 100 ns extension cuts the cycle in progress. The stretch is decided at the start
-  // of the fifth segment before the previous cycle, here 1,700 ns before it.
+  // of the seventh segment before the previous cycle, here 2,500 ns before it.
   task automatic stretch_and_cut();
     bit stretched;
     longint change;
@@ -158,8 +162,25 @@ module ct_model_sched_selftest;
 
     sched = new();
     void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
-    check(!sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 2_450, stretched),
+    check(!sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 1_450, stretched),
           "known at the decision point is in doubt");
+
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 1_300, stretched),
+          "known just before the decision point");
+    check(stretched, "stretched when known in time");
+
+    // a list check that may end anywhere from 700 ns before the known time
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(!sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 2_000, stretched, 700),
+          "early knowledge reaches the decision point");
+    sched = new();
+    void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
+    check(sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 2_500, stretched, 700),
+          "early knowledge after the decision point");
+    check(!stretched, "cut when known late");
   endtask
 
   task automatic guard_band();
@@ -168,13 +189,15 @@ module ct_model_sched_selftest;
     string why;
     sched = new();
 
-    // DR-1: a class open in every 5 us entry sees a close four segments ahead
+    // DR-1: a class open in every 5 us entry has no close
     list  = new(100_000, 0);
     for (int i = 0; i < 20; i++) list.add(GCL_SET_GATES, (i % 2 != 0) ? 8'h03 : 8'h01, 5_000);
     void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
     check(start_ok(PORT_SLOW, 0, 1514, EFFECTIVE + 2_000), "long frame in a long open run");
     check(start_ok(PORT_SLOW, 0, 2000, EFFECTIVE + 2_000), "oversized frame early in the run");
-    check(!start_ok(PORT_SLOW, 0, 2000, EFFECTIVE + 9_000), "window ends after four segments");
+    check(start_ok(PORT_SLOW, 0, 2000, EFFECTIVE + 99_000), "oversized frame at the cycle end");
+    check(close_at(PORT_SLOW, 0, EFFECTIVE + 9_000) == EFFECTIVE + 9_000 + CLOSE_LIMIT_NS,
+          "no close saturates");
     check(!start_ok(PORT_SLOW, 1, 64, EFFECTIVE + 2_000), "class 1 closed");
 
     // class 1 open for 5 us: 16 ns margin plus 8 ns a byte for the frame and 24 more bytes
@@ -198,6 +221,83 @@ module ct_model_sched_selftest;
           "either view within the slack");
     check(!sched.may_start(PORT_SLOW, 7, 64, 199_900, 199_900, 0, why), "class 7 not yet open");
     check(sched.may_start(PORT_SLOW, 7, 1400, 200_100, 200_100, 0, why), "class 7 in the new list");
+    check(close_at(PORT_SLOW, 0, 196_500) == 200_000, "effective time closes class 0");
+    check(close_at(PORT_SLOW, 7, 200_100) == 200_100 + CLOSE_LIMIT_NS,
+          "class 7 open in the whole new list");
+
+    // a list check may end 1.5 us before the commit is known, and the joined run then counts
+    sched = new();
+    list = new(10_000, 0);
+    list.add(GCL_SET_GATES, 8'h02, 5_000);
+    list.add(GCL_SET_GATES, 8'h01, 5_000);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    sched.flipped();
+    list = new(10_000, 0);
+    list.add(GCL_SET_GATES, 8'h02, 5_000);
+    list.add(GCL_SET_GATES, 8'h01, 5_000);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE + 34_000, EFFECTIVE + 33_000, stretched, 1_500));
+    check(sched.may_start(PORT_SLOW, 1, 700, EFFECTIVE + 31_800, EFFECTIVE + 31_800, 0, why),
+          "joined run inside the check");
+    check(!sched.may_start(PORT_SLOW, 1, 700, EFFECTIVE + 31_000, EFFECTIVE + 31_000, 0, why),
+          "old run before the check");
+  endtask
+
+  // Runs of 128 ns segments, across the cycle wrap and across a commit into the new list's
+  // first segments. Every close is taken from the lists by hand.
+  task automatic exact_close();
+    ct_gcl list;
+    ct_gcl next;
+    bit stretched;
+    longint cycle_start;
+    sched = new();
+
+    // class 2 open in entries 20 to 31 and 0 to 9 of 32, class 0 everywhere, class 5 alternating
+    list = new(32 * 128, 0);
+    for (int i = 0; i < 32; i++) begin
+      list.add(GCL_SET_GATES, {2'b00, i[0], 2'b00, (i >= 20 || i < 10) ? 1'b1 : 1'b0, 2'b01}, 128);
+    end
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    sched.flipped();
+    cycle_start = EFFECTIVE + 3 * 4096;
+    check(close_at(PORT_SLOW, 2, cycle_start + 20 * 128) == cycle_start + 4096 + 10 * 128,
+          "run of 22 segments across the wrap");
+    check(close_at(PORT_SLOW, 2, cycle_start + 4096 + 9 * 128 + 127) == cycle_start + 4096 + 1280,
+          "last segment of the run");
+    check(close_at(PORT_SLOW, 2, cycle_start + 10 * 128) == -1, "closed between runs");
+    check(close_at(PORT_SLOW, 5, cycle_start + 128) == cycle_start + 256, "single segment");
+    check(close_at(PORT_SLOW, 0, cycle_start) == cycle_start + CLOSE_LIMIT_NS, "open everywhere");
+    check(ct_wire::frame_ns(300, SPEED_1G) + 16 == 2_608, "wire time of 300 bytes");
+    check(start_ok(PORT_SLOW, 2, 300, cycle_start + 4096 + 10 * 128 - 2_608),
+          "frame that ends at the close");
+    check(!start_ok(PORT_SLOW, 2, 300, cycle_start + 4096 + 10 * 128 - 2_607),
+          "frame 1 ns too late");
+
+    // a new list that keeps class 2 open for three segments and opens class 5 at once
+    next = new(2_000, 0);
+    next.add(GCL_SET_GATES, 8'h25, 128);
+    next.add(GCL_SET_GATES, 8'h05, 128);
+    next.add(GCL_SET_GATES, 8'h05, 256);
+    next.add(GCL_SET_GATES, 8'h01, 1_488);
+    void'(sched.commit(PORT_SLOW, next, cycle_start + 4096 + 2 * 128, cycle_start, stretched));
+    check(close_at(PORT_SLOW, 2, cycle_start + 4096 - 300) == cycle_start + 4096 + 256 + 512,
+          "run joined into the new list");
+    check(close_at(PORT_SLOW, 0, cycle_start + 4096 + 100) == cycle_start + 4096 + 100 +
+          CLOSE_LIMIT_NS, "class open on both sides of the effective time");
+    check(close_at(PORT_SLOW, 5, cycle_start + 4096 + 128 + 10) == cycle_start + 4096 + 256 + 128,
+          "class 5 open across the effective time for one new segment");
+    check(close_at(PORT_SLOW, 7, cycle_start + 4096) == -1, "class 7 closed");
+    check(close_at(PORT_SLOW, 5, cycle_start + 4096 + 10) == -1,
+          "class 5 closed in the entry before");
+
+    // a run longer than the limit that closes still saturates
+    list = new(400_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 300_000);
+    list.add(GCL_SET_GATES, 8'h02, 100_000);
+    void'(sched.commit(PORT_FAST, list, EFFECTIVE, 1_000, stretched));
+    check(close_at(PORT_FAST, 0, EFFECTIVE + 10_000) == EFFECTIVE + 10_000 + CLOSE_LIMIT_NS,
+          "long run saturates");
+    check(close_at(PORT_FAST, 0, EFFECTIVE + 40_000) == EFFECTIVE + 300_000,
+          "long run within the limit");
   endtask
 
   // A forward step seen in the hold entry, then a backward one seen in the last entry. Each holds
@@ -282,7 +382,7 @@ module ct_model_sched_selftest;
     check_gates(PORT_FAST, EFFECTIVE + 9_400, 8'h80);
   endtask
 
-  // longest window of a class over at most four segments, across the cycle wrap
+  // longest open run of a class in one cycle, across the cycle wrap
   task automatic longest_window();
     ct_gcl list;
     list = new(100_000, 0);
@@ -293,14 +393,15 @@ module ct_model_sched_selftest;
     list.add(GCL_SET_GATES, 8'h01, 5_000);
     list.add(GCL_SET_GATES, 8'h01, 5_000);
     list.add(GCL_SET_GATES, 8'h20, 70_000);
-    check(ct_window::longest_ns(list, 0) == 20_000, "four segments at most, empty entry skipped");
+    check(ct_window::longest_ns(list, 0) == 25_000, "five segments, empty entry skipped");
     check(ct_window::longest_ns(list, 1) == 5_000, "one segment");
     check(ct_window::longest_ns(list, 5) == 80_000, "run across the cycle wrap");
     check(ct_window::longest_ns(list, 7) == 0, "class never opened");
     check(!ct_window::never_fits(list, 7, 1518, SPEED_1G), "a class never opened keeps frames");
     check(!ct_window::never_fits(list, 1, 599, SPEED_1G), "599 bytes fit 5 us at 1G");
     check(ct_window::never_fits(list, 1, 600, SPEED_1G), "600 bytes fit no 5 us window at 1G");
-    check(!ct_window::never_fits(list, 0, 1518, SPEED_1G), "1,518 bytes fit 20 us");
+    check(!ct_window::never_fits(list, 0, 1518, SPEED_1G), "1,518 bytes fit 25 us");
+    check(ct_window::never_fits(list, 0, 1518, SPEED_100M), "1,518 bytes at 100M miss 25 us");
 
     // the last entry runs to the cycle end, and an entry past the end forms no segment
     list = new(10_000, 0);
@@ -311,14 +412,98 @@ module ct_model_sched_selftest;
     check(ct_window::longest_ns(list, 0) == 2_000, "entry cut at the cycle end");
     check(ct_window::longest_ns(list, 1) == 8_000, "cut entry joins the next cycle");
 
-    // a single segment counts up to four times around the wrap
+    // eight 1 us entries of a 16 us cycle, four on each side of the wrap
+    list = new(16_000, 0);
+    for (int i = 0; i < 16; i++) begin
+      list.add(GCL_SET_GATES, {i[0], 3'b000, (i < 4 || i >= 12) ? 1'b1 : 1'b0, 3'b001}, 1_000);
+    end
+    check(ct_window::longest_ns(list, 3) == 8_000, "eight segments across the wrap");
+    check(ct_window::longest_ns(list, 7) == 1_000, "alternating class");
+    check(!ct_window::never_fits(list, 3, 900, SPEED_1G), "900 bytes fit eight segments");
+    check(!ct_window::never_fits(list, 3, 974, SPEED_1G), "974 bytes fit exactly");
+    check(ct_window::never_fits(list, 3, 975, SPEED_1G), "975 bytes miss by 8 ns");
+    check(ct_window::never_fits(list, 3, 1200, SPEED_1G), "1,200 bytes fit no run");
+
+    // a class open in every segment never discards
+    check(ct_window::longest_ns(list, 0) == SCHED_NEVER_NS, "open in every segment");
+    check(!ct_window::never_fits(list, 0, 1518, SPEED_100M), "nothing discarded when always open");
     list = new(3_000, 0);
     list.add(GCL_SET_GATES, 8'h01, 3_000);
-    check(ct_window::longest_ns(list, 0) == 12_000, "one segment repeated");
+    check(ct_window::longest_ns(list, 0) == SCHED_NEVER_NS, "one segment open");
     list = new(0, 0);
     list.add(GCL_SET_GATES, 8'h00, 3_000);
     check(ct_window::longest_ns(list, 0) == 0 && !ct_window::never_fits(list, 0, 1518, SPEED_1G),
           "no list in force");
+  endtask
+
+  // segments of at least 128 ns and at most twelve empty entries in a row
+  task automatic list_check();
+    ct_gcl list;
+    list = new(1_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 128);
+    list.add(GCL_SET_GATES, 8'h02, 872);
+    check(!ct_window::refused(list), "128 ns segment accepted");
+    list.entry[0].interval = 127;
+    check(ct_window::refused(list), "127 ns segment refused");
+
+    // the last entry is cut at the cycle end, and an entry past it forms no segment
+    list = new(1_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 900);
+    list.add(GCL_SET_GATES, 8'h02, 5_000);
+    check(ct_window::refused(list), "last segment cut to 100 ns");
+    list = new(1_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 872);
+    list.add(GCL_SET_GATES, 8'h02, 128);
+    list.add(GCL_SET_GATES, 8'h04, 500);
+    check(!ct_window::refused(list), "entry past the cycle end");
+    list = new(100, 0);
+    list.add(GCL_SET_GATES, 8'h01, 100);
+    check(ct_window::refused(list), "cycle shorter than a segment");
+    list = new(0, 0);
+    list.add(GCL_SET_GATES, 8'h01, 1);
+    check(!ct_window::refused(list), "a list that does not run");
+
+    list = new(2_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 1_000);
+    for (int i = 0; i < 12; i++) list.add(GCL_SET_GATES, 8'h02, 0);
+    list.add(GCL_SET_GATES, 8'h04, 1_000);
+    check(!ct_window::refused(list), "twelve empty entries in a row");
+    list.entry.insert(1, list.entry[1]);
+    check(ct_window::refused(list), "thirteen empty entries in a row");
+  endtask
+
+  // hold and release advances reach across more than four 128 ns segments
+  task automatic hold_short_segments();
+    ct_gcl list;
+    bit stretched;
+    longint cycle_start;
+    sched = new();
+    list = new(16 * 128, 0);
+    list.add(GCL_SET_AND_RELEASE, 8'h01, 128);
+    for (int i = 0; i < 6; i++) list.add(GCL_SET_GATES, 8'h02, 128);
+    list.add(GCL_SET_AND_HOLD, 8'h80, 128);
+    for (int i = 0; i < 6; i++) list.add(GCL_SET_GATES, 8'h81, 128);
+    list.add(GCL_SET_AND_RELEASE, 8'h01, 256);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    sched.flipped();
+    cycle_start = EFFECTIVE + 2 * 16 * 128;
+    sched.hold_adv_ns[PORT_SLOW] = 600;
+    sched.rel_adv_ns[PORT_SLOW] = 520;
+
+    // hold entry at 896, release entry at 1,792
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 295) == 0, "hold not yet advanced");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 296) == 1, "hold 600 ns ahead");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 1_191) == 1, "held by the hold advance");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 1_271) == 1, "held by both advances");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 1_272) == 0, "released 520 ns ahead");
+
+    // with the release advance the larger one, both must see the hold
+    sched.hold_adv_ns[PORT_SLOW] = 200;
+    sched.rel_adv_ns[PORT_SLOW] = 600;
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 695) == 0, "hold waits for the later one");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 696) == 1, "hold 200 ns ahead");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 1_191) == 1, "hold kept");
+    check(sched.hold_expected(PORT_SLOW, cycle_start + 1_192) == 0, "released 600 ns ahead");
   endtask
 
   // steps a shaper over the 25 ns pattern of eight cycles until its credit is zero or more
@@ -414,7 +599,10 @@ module ct_model_sched_selftest;
     stretch_and_cut();
     guard_band();
     time_step();
+    exact_close();
     longest_window();
+    list_check();
+    hold_short_segments();
     cancel();
     shaper();
     if (failures == 0) $display("PASS sched model (%0d checks)", checks);

@@ -113,6 +113,91 @@ module ct_model_selftest;
     tick();
   endfunction
 
+  function automatic void port_wr(port_t port, logic [15:0] offset, logic [31:0] data);
+    wr(REG_PORT_BASE + 16'(port) * REG_PORT_STRIDE + offset, data);
+  endfunction
+
+  function automatic void gcl_entry_write(int port, int index, logic [NUM_TC-1:0] gates,
+                                          logic [31:0] interval);
+    tbl_data_t data;
+    gcl_entry_t entry;
+    entry.op = GCL_SET_GATES;
+    entry.gates = gates;
+    entry.interval = interval;
+    data = '0;
+    data[$bits(gcl_entry_t)-1:0] = entry;
+    table_cmd(TBL_GCL, TOP_WRITE, port * GCL_DEPTH + index, data, TST_OK,
+              16'(port * GCL_DEPTH + index));
+  endfunction
+
+  // a list of n entries of interval_ns each, the last one running to the cycle end
+  function automatic void gcl_list_write(int port, int n, logic [31:0] interval_ns,
+                                         logic [31:0] cycle_ns);
+    for (int i = 0; i < n; i++) gcl_entry_write(port, i, NUM_TC'(1) << (i % NUM_TC), interval_ns);
+    port_wr(port_t'(port), REG_PORT_GCL_LEN, 32'(n));
+    port_wr(port_t'(port), REG_PORT_CYCLE_TIME, cycle_ns);
+  endfunction
+
+  function automatic void arm_at(logic [63:0] at);
+    wr(REG_COMMIT_TIME_LO, at[31:0]);
+    wr(REG_COMMIT_TIME_HI, at[63:32]);
+    wr(REG_COMMIT_CYCLE, 0);
+    wr(REG_COMMIT_CTRL, 1);
+  endfunction
+
+  // An advance above 640 ns refuses the ARM at once. A short segment or thirteen empty entries
+  // in a row are refused by the list check, which may read as armed for 800 cycles. Neither
+  // flips, and the staged lists are taken by the next commit.
+  function automatic void commit_refusals();
+    logic [63:0] at;
+    int unsigned count;
+    count = model.commit_count;
+    wr(REG_IRQ_STATUS, 32'h0000_000f);
+    port_wr(3, REG_PORT_HOLD_ADV, 641);
+    port_wr(5, REG_PORT_REL_ADV, 700);
+    port_wr(6, REG_PORT_HOLD_ADV, 640);
+    port_wr(6, REG_PORT_REL_ADV, 640);
+    arm_at(64'(now + 2 * COMMIT_LEAD_NS));
+    settle();
+    rd(REG_COMMIT_STATUS, 32'h0000_2818);
+    rd(REG_STATUS, 32'h0000_0001);
+    rd(REG_IRQ_STATUS, 32'h0000_0002);
+    wr(REG_IRQ_STATUS, 32'h0000_0002);
+    port_wr(3, REG_PORT_HOLD_ADV, 640);
+    port_wr(5, REG_PORT_REL_ADV, 0);
+
+    // port 4 has a 100 ns entry, port 6 twelve empty ones in a row, port 7 thirteen
+    gcl_list_write(4, 3, 1_000, 3_000);
+    gcl_entry_write(4, 1, 8'h02, 100);
+    for (int port = 6; port < 8; port++) begin
+      gcl_list_write(port, 8 + port, 0, 4_000);
+      gcl_entry_write(port, 0, 8'h01, 1_000);
+      gcl_entry_write(port, 7 + port, 8'h04, 3_000);
+    end
+    wr(REG_IRQ_STATUS, 32'h0000_0008);
+    at = 64'(now + 2 * COMMIT_LEAD_NS);
+    arm_at(at);
+    settle();
+    rd(REG_COMMIT_STATUS, 32'h0000_0001);
+    rd(REG_COMMIT_STATUS, 32'h0000_9018);
+    now += 2 * StepNs;
+    model.advance_time(now);
+    rd(REG_COMMIT_STATUS, 32'h0000_9018);
+    rd(REG_COMMIT_STATUS, 32'h0000_9019, 0);
+    rd(REG_IRQ_STATUS, 32'h0000_0002);
+    rd(REG_COMMIT_COUNT, count);
+    check(!model.armed && model.commit_count == count, "refused commit never flips");
+    check(model.gcl_written == 8'hd0, "written lists stay staged");
+    wr(REG_IRQ_STATUS, 32'h0000_0002);
+
+    // the lists fixed, the next commit is accepted and clears the refusal bits
+    gcl_entry_write(4, 1, 8'h02, 128);
+    gcl_entry_write(7, 1, 8'h02, 128);
+    commit();
+    rd(REG_COMMIT_COUNT, count + 1);
+    check(model.gcl_list(model.oper(), 4).entry[1].interval == 128, "fixed list in force");
+  endfunction
+
   function automatic ct_prediction send(int port, byte_q_t f, bit error = 0);
     ct_prediction p;
     p = sb.rx_frame(port, f, error, now, now + 100);
@@ -808,6 +893,8 @@ module ct_model_selftest;
       body = frames[1];
       check(ct_frame::equal(body, f), "pcap frame bytes");
     end
+
+    commit_refusals();
 
     sb.report();
     $display("model selftest: %0d checks, %0d failures", checks, failures + model.error_count());

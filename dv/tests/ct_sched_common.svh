@@ -3,6 +3,7 @@
 localparam vid_t SCHED_VID = 1;
 localparam longint SCHED_COMMIT_SLACK_NS = 400;
 localparam int unsigned SCHED_ARM_CYCLES = 100;
+localparam int unsigned SCHED_CHECK_CYCLES = 820;
 localparam int unsigned SCHED_START_LIMIT = 2;
 
 typedef struct {
@@ -65,19 +66,28 @@ endtask
 
 // Arms a commit and hands every written list to the timeline model. The effective time is
 // known to the design between the ARM write and the read that shows it final, so both ends
-// are kept: the stretch decision uses the later one and start checks accept either view.
+// are kept: the stretch decision uses the later one and start checks accept either view. A
+// commit that writes a running list waits for the list check, which may end anywhere in its
+// 800 cycles, so the design may know the effective time from the ARM write on.
 task automatic sched_arm(input longint time_ns, input longint cycle_ns);
   logic [APB_DW-1:0] status;
   logic [APB_DW-1:0] low;
   logic [APB_DW-1:0] high;
   port_mask_t written;
   bit certain;
+  bit checked;
+  longint arm_ns;
   written = model.gcl_written;
+  checked = 1'b0;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (written[port] && model.gcl_list(model.admin, port).running()) checked = 1'b1;
+  end
   u_apb.write_ok(REG_COMMIT_TIME_LO, 32'(time_ns));
   u_apb.write_ok(REG_COMMIT_TIME_HI, 32'(time_ns >> 32));
   u_apb.write_ok(REG_COMMIT_CYCLE, 32'(cycle_ns));
+  arm_ns = block_now;
   u_apb.write_ok(REG_COMMIT_CTRL, 32'h1);
-  wait_cycles(SCHED_ARM_CYCLES);
+  wait_cycles(checked ? SCHED_CHECK_CYCLES : SCHED_ARM_CYCLES);
   u_apb.read_ok(REG_COMMIT_STATUS, status);
   u_apb.read_ok(REG_COMMIT_EFF_LO, low);
   u_apb.read_ok(REG_COMMIT_EFF_HI, high);
@@ -97,7 +107,8 @@ task automatic sched_arm(input longint time_ns, input longint cycle_ns);
     sched_stretched[port] = 1'b0;
     if (!written[port]) continue;
     certain = sched.commit(port, model.gcl_list(model.admin, port), sched_effective_ns,
-                           sched_known_ns, sched_stretched[port]);
+                           sched_known_ns, sched_stretched[port],
+                           checked ? sched_known_ns - arm_ns : 0);
     if (!certain) begin
       tb_error($sformatf("port %0d: the commit lands on a stretch decision, so the test is void",
                          port));
