@@ -4,8 +4,8 @@
 task automatic test_gcl_commit_hold_release();
   localparam longint CYCLE_NS = 100_000;
   localparam longint RELEASED_NS = 50_000;
-  localparam int unsigned HOLD_ADV_NS = 1_000;
-  localparam int unsigned REL_ADV_NS = 600;
+  localparam int unsigned HOLD_ADV_NS = 640;
+  localparam int unsigned REL_ADV_NS = 400;
   localparam gcl_op_e FIRST_OP[3] = '{GCL_SET_GATES, GCL_SET_AND_RELEASE, GCL_SET_AND_HOLD};
   ct_gcl list;
   longint unsigned from_cycle;

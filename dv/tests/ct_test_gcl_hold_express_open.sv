@@ -1,14 +1,14 @@
 // Classes 0 to 3 are preemptable. Their window is sized for one long frame, which is still on
-// tx_p when hold_o rises 2 us ahead of the set-and-hold entry that opens express class 7. The
+// tx_p when hold_o rises 640 ns ahead of the set-and-hold entry that opens express class 7. The
 // merge sublayer holds that frame and the express frames start at the opening.
 task automatic test_gcl_hold_express_open();
   localparam int unsigned TARGET = 2;
   localparam int unsigned SOURCE = 0;
   localparam longint CYCLE_NS = 100_000;
-  localparam longint PREEMPT_AT = 47_000;
+  localparam longint PREEMPT_AT = 47_600;
   localparam longint PREEMPT_NS = 60_000;
   localparam int unsigned PREEMPT_BYTES = 1500;
-  localparam int unsigned HOLD_ADV_NS = 2_000;
+  localparam int unsigned HOLD_ADV_NS = 640;
   localparam int unsigned REL_ADV_NS = 500;
   localparam int unsigned CYCLES = 6;
   ct_gcl list;
