@@ -168,7 +168,9 @@ class ct_model;
   expect_e             syncing;
   expect_e             last_done;
   bit                  last_arm_error;
-  bit                  last_refused;
+  bit                  list_refused;
+  bit                  advance_refused;
+  bit                  effective_kept;
   port_mask_t          refused_ports;
   bit                  list_refusing;
   bit                  refusal_unknown;
@@ -253,7 +255,9 @@ class ct_model;
     syncing        = EXP_NO;
     last_done      = EXP_NO;
     last_arm_error = 0;
-    last_refused   = 0;
+    list_refused   = 0;
+    advance_refused = 0;
+    effective_kept = 0;
     refused_ports  = '0;
     list_refusing  = 0;
     refusal_unknown = 0;
@@ -393,15 +397,13 @@ class ct_model;
   // the refusal bits are left open until the next ARM.
   function void cancel_check();
     list_refusing = 0;
+    effective_kept = 0;
     refusal_unknown = 1;
     irq_error_unknown = 1;
   endfunction
 
-  // an accepted ARM write clears the done bit, also when the arm fails
-  function void refuse(port_mask_t ports);
-    last_done = EXP_NO;
+  function void fail_arm(port_mask_t ports);
     last_arm_error = 1;
-    last_refused = 1;
     refused_ports = ports;
     arm_failed = 1;
     irq_status[IRQ_COMMIT_ERROR] = 1'b1;
@@ -412,20 +414,25 @@ class ct_model;
   function void arm(longint now);
     logic [63:0] target;
     logic [63:0] steps;
-    arm_ns        = now;
-    arm_failed    = 0;
-    list_refusing = 0;
+    arm_ns          = now;
+    arm_failed      = 0;
+    list_refusing   = 0;
     refusal_unknown = 0;
-    target        = 64'(now) + 64'(COMMIT_LEAD_NS);
+    last_arm_error  = 0;
+    list_refused    = 0;
+    advance_refused = 0;
+    effective_kept  = 0;
+    refused_ports   = '0;
+    target          = 64'(now) + 64'(COMMIT_LEAD_NS);
     if (advance_refusals() != 0) begin
-      refuse(advance_refusals());
+      fail_arm(advance_refusals());
+      advance_refused = 1;
       return;
     end
     if (commit_time >= target) begin
       effective = commit_time;
     end else if (commit_cycle == 0) begin
-      refuse('0);
-      last_refused = 0;
+      fail_arm('0);
       return;
     end else begin
       steps     = (target - commit_time + 64'(commit_cycle) - 1) / 64'(commit_cycle);
@@ -435,14 +442,13 @@ class ct_model;
 
     // the ARM is taken and then withdrawn once the list check has seen a bad list
     if (list_refusals() != 0) begin
-      refuse(list_refusals());
+      fail_arm(list_refusals());
+      list_refused = 1;
       list_refusing = 1;
+      effective_kept = 1;
       return;
     end
-    armed          = 1;
-    last_arm_error = 0;
-    last_refused   = 0;
-    refused_ports  = '0;
+    armed = 1;
   endfunction
 
   // register helpers
@@ -715,12 +721,13 @@ class ct_model;
         REG_COMMIT_CYCLE: exp = commit_cycle;
         REG_COMMIT_CTRL: exp = '0;
         REG_COMMIT_STATUS: begin
-          exp = {16'd0, refused_ports, 3'd0, last_refused, last_arm_error, last_done == EXP_YES,
-                 syncing == EXP_YES, armed};
+          exp = {16'd0, refused_ports, 2'd0, advance_refused, list_refused, last_arm_error,
+                 last_done == EXP_YES, syncing == EXP_YES, armed};
           mask = {
             16'hffff,
             (arm_settling() || refusal_unknown) ? 8'h00 : 8'hff,
-            3'b111,
+            2'b11,
+            !arm_settling(),
             !arm_settling() && !refusal_unknown,
             !arm_settling() && !refusal_unknown,
             last_done != EXP_ANY,
@@ -731,11 +738,11 @@ class ct_model;
         end
         REG_COMMIT_EFF_LO: begin
           exp = effective[31:0];
-          if (!armed || near_flip || arm_settling()) mask = '0;
+          if ((!armed && !effective_kept) || near_flip || arm_settling()) mask = '0;
         end
         REG_COMMIT_EFF_HI: begin
           exp = effective[63:32];
-          if (!armed || near_flip || arm_settling()) mask = '0;
+          if ((!armed && !effective_kept) || near_flip || arm_settling()) mask = '0;
         end
         REG_COMMIT_COUNT: begin
           exp = commit_count;

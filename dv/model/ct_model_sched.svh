@@ -28,6 +28,8 @@ localparam longint GCL_RESUME_NS = 4096;
 // step
 localparam longint GCL_RESUME_READY_NS = 1250;
 
+typedef class ct_window;
+
 // one stretch of a port timeline over which the gates and the hold state stay the same
 typedef struct {
   longint            start_ns;
@@ -66,9 +68,11 @@ class ct_gcl;
     return previous;
   endfunction
 
-  // The segment of a cycle of length cycle_len that covers offset, with the hold state carried
-  // in from the previous cycle. Entries before the last one end at their interval or at the
-  // cycle end, and the last one runs to the cycle end.
+  // The segment that covers offset in a cycle that lasts cycle_len, with the hold state carried
+  // in from the previous cycle. The entries are laid out on the nominal cycle, each ending at
+  // its interval or at the nominal end, and the last one running to the nominal end. A cut cycle
+  // stops at cycle_len. In a stretched one the segment that reaches the nominal end lasts until
+  // cycle_len, and no entry after it is laid out.
   function gate_segment_t segment_in_cycle(longint offset, longint cycle_len, bit hold_in);
     gate_segment_t s;
     longint from;
@@ -81,8 +85,9 @@ class ct_gcl;
       longint start_at;
       start_at = from;
       from += longint'(entry[i].interval);
-      to = (i == entry.size() - 1 || from > cycle_len) ? cycle_len : from;
+      to = (i == entry.size() - 1 || from > cycle_ns) ? cycle_ns : from;
       if (to <= start_at) continue;
+      if (to == cycle_ns || to > cycle_len) to = cycle_len;
       hold = hold_after(entry[i].op, hold);
       if (offset < to) begin
         s.start_ns = start_at;
@@ -516,15 +521,25 @@ class ct_sched_model;
     return pass_before;
   endfunction
 
+  // The longest window of the list in force applies once its walk has ended, which is within
+  // one cycle of the list's start.
   function bit start_rule(ct_gate_timeline timeline, int port, int tc, int length,
                           longint check_ns, longint base_ns, output string why);
     longint close;
     longint transmit_ns;
     gate_segment_t s;
+    ct_gate_run in_force;
     s = timeline.segment(check_ns);
     if (s.uncertain) begin
       why = "";
       return 1;
+    end
+    in_force = timeline.run[timeline.run_at(check_ns)];
+    if (in_force.kind == RUN_LIST && check_ns >= in_force.start_ns + in_force.list.cycle_ns &&
+        ct_window::never_fits(in_force.list, tc, length, speed[port])) begin
+      why = $sformatf("%0d bytes of class %0d at %0d fit no window of the list", length, tc,
+                      check_ns);
+      return 0;
     end
     close = close_time(timeline, tc, check_ns);
     transmit_ns = ct_wire::frame_ns(length, speed[port]);

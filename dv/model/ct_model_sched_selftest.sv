@@ -165,6 +165,29 @@ module ct_model_sched_selftest;
     check(!sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 1_450, stretched),
           "known at the decision point is in doubt");
 
+    // four 4,000 ns entries in a 10,000 ns cycle: entry 2 reaches the nominal end, so it is
+    // stretched to the effective time and entry 3 never forms a segment
+    sched = new();
+    begin
+      ct_gcl list;
+      list = new(10_000, 3_000);
+      list.add(GCL_SET_GATES, 8'h01, 4_000);
+      list.add(GCL_SET_GATES, 8'h02, 4_000);
+      list.add(GCL_SET_AND_HOLD, 8'h04, 4_000);
+      list.add(GCL_SET_AND_RELEASE, 8'h08, 4_000);
+      void'(sched.commit(PORT_FAST, list, EFFECTIVE, 1_000, stretched));
+    end
+    sched.flipped();
+    check(sched.commit(PORT_FAST, second_list(), EFFECTIVE + 23_000, 1_500, stretched),
+          "stretch past the nominal end");
+    check(stretched, "stretched by 3,000 ns");
+    check_gates(PORT_FAST, EFFECTIVE + 9_999, 8'h04);
+    check_gates(PORT_FAST, EFFECTIVE + 10_000, 8'h01);
+    check_gates(PORT_FAST, EFFECTIVE + 18_000, 8'h04);
+    check_gates(PORT_FAST, EFFECTIVE + 22_999, 8'h04);
+    check(sched.hold_expected(PORT_FAST, EFFECTIVE + 22_000) == 1, "no release from entry 3");
+    check_gates(PORT_FAST, EFFECTIVE + 23_000, 8'h40);
+
     sched = new();
     void'(sched.commit(PORT_FAST, first_list(200), EFFECTIVE, 1_000, stretched));
     check(sched.commit(PORT_FAST, second_list(), change, EFFECTIVE + 1_300, stretched),
@@ -236,10 +259,27 @@ module ct_model_sched_selftest;
     list.add(GCL_SET_GATES, 8'h02, 5_000);
     list.add(GCL_SET_GATES, 8'h01, 5_000);
     void'(sched.commit(PORT_SLOW, list, EFFECTIVE + 34_000, EFFECTIVE + 33_000, stretched, 1_500));
-    check(sched.may_start(PORT_SLOW, 1, 700, EFFECTIVE + 31_800, EFFECTIVE + 31_800, 0, why),
+    check(sched.may_start(PORT_SLOW, 1, 500, EFFECTIVE + 31_800, EFFECTIVE + 31_800, 0, why),
           "joined run inside the check");
-    check(!sched.may_start(PORT_SLOW, 1, 700, EFFECTIVE + 31_000, EFFECTIVE + 31_000, 0, why),
+    check(!sched.may_start(PORT_SLOW, 1, 500, EFFECTIVE + 31_000, EFFECTIVE + 31_000, 0, why),
           "old run before the check");
+
+    // a frame longer than the longest window never starts, even where the close allows it
+    sched = new();
+    list = new(10_000, 0);
+    list.add(GCL_SET_GATES, 8'h01, 5_000);
+    list.add(GCL_SET_GATES, 8'h02, 5_000);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE, 1_000, stretched));
+    sched.flipped();
+    list = new(10_000, 0);
+    list.add(GCL_SET_GATES, 8'h02, 3_000);
+    list.add(GCL_SET_GATES, 8'h01, 7_000);
+    void'(sched.commit(PORT_SLOW, list, EFFECTIVE + 40_000, EFFECTIVE + 20_000, stretched));
+    check(close_at(PORT_SLOW, 1, EFFECTIVE + 35_000) == EFFECTIVE + 43_000, "joined run of 8 us");
+    check(start_ok(PORT_SLOW, 1, 500, EFFECTIVE + 35_000), "500 bytes fit the old 5 us window");
+    check(!start_ok(PORT_SLOW, 1, 600, EFFECTIVE + 35_000),
+          "600 bytes fit the joined run but not the old longest window");
+    check(start_ok(PORT_SLOW, 0, 800, EFFECTIVE + 63_000), "800 bytes fit the new 7 us window");
   endtask
 
   // Runs of 128 ns segments, across the cycle wrap and across a commit into the new list's
