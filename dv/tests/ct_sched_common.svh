@@ -116,6 +116,65 @@ task automatic sched_arm(input longint time_ns, input longint cycle_ns);
   end
 endtask
 
+// Arms a commit that must be refused, for an advance above 640 ns at once, or by the list check
+// within 800 cycles. COMMIT_STATUS must show bit 3, bit 5 or 4 for the reason and the refused
+// ports, and IRQ_STATUS bit 1 must be set. The failed ARM keeps the done bit of the last commit,
+// while the refused one was accepted first and clears it, and keeps its effective time. Nothing
+// reaches the timeline model or the ports.
+task automatic sched_arm_refused(input longint time_ns, input port_mask_t ports, input bit advance,
+                                 input string what);
+  logic [APB_DW-1:0] value;
+  logic [APB_DW-1:0] expected;
+  logic [APB_DW-1:0] high;
+  u_apb.read_ok(REG_COMMIT_STATUS, value);
+  expected = {16'd0, ports, 2'b00, advance, !advance, 1'b1, advance && value[2], 2'b00};
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h2);
+  u_apb.write_ok(REG_COMMIT_TIME_LO, 32'(time_ns));
+  u_apb.write_ok(REG_COMMIT_TIME_HI, 32'(time_ns >> 32));
+  u_apb.write_ok(REG_COMMIT_CYCLE, 32'd0);
+  u_apb.write_ok(REG_COMMIT_CTRL, 32'h1);
+  if (advance) begin
+    u_apb.read_ok(REG_COMMIT_STATUS, value);
+    if (value != expected) begin
+      tb_error($sformatf("%s: COMMIT_STATUS %08x right after the ARM, expected %08x", what, value,
+                         expected));
+    end
+  end
+  wait_cycles(SCHED_CHECK_CYCLES);
+  u_apb.read_ok(REG_COMMIT_STATUS, value);
+  if (value != expected) begin
+    tb_error($sformatf("%s: COMMIT_STATUS %08x after the list check, expected %08x", what, value,
+                       expected));
+  end
+  if (!advance) begin
+    u_apb.read_ok(REG_COMMIT_EFF_LO, value);
+    u_apb.read_ok(REG_COMMIT_EFF_HI, high);
+    if ({high, value} != 64'(time_ns)) begin
+      tb_error($sformatf("%s: COMMIT_EFF %0d after the refusal, expected %0d", what,
+                         {high, value}, time_ns));
+    end
+  end
+  u_apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[1]) tb_error($sformatf("%s: IRQ_STATUS %08x without the commit error", what, value));
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h2);
+endtask
+
+// waits until every frame of a set has started, checking the starts on the way
+task automatic sched_wait_started(input int unsigned ids[$], input longint unsigned limit_cycles,
+                                  input string what);
+  longint unsigned start;
+  int unsigned missing;
+  start = cycle;
+  do begin
+    wait_cycles(256);
+    sched_check_all_starts();
+    missing = 0;
+    foreach (ids[i]) if (!sched_seen.exists(ids[i])) missing++;
+  end while (missing != 0 && cycle - start < limit_cycles);
+  if (missing != 0) tb_error($sformatf("%s: %0d of %0d frames never started", what, missing,
+                                       ids.size()));
+endtask
+
 // waits for the flip and the sync after it
 task automatic sched_commit_done();
   localparam int unsigned COMMIT_TIMEOUT = 400_000;
