@@ -46,6 +46,7 @@
 `include "ct_test_gcl_guard_band_short_entries.sv"
 `include "ct_test_gcl_longest_window_runs.sv"
 `include "ct_test_gcl_guard_band_across_commit.sv"
+`include "ct_test_gcl_hold_short_segments.sv"
 `include "ct_tb_tsn.svh"
 `include "ct_test_rcvy_two_paths_line_rate.sv"
 `include "ct_test_rcvy_history_once.sv"
@@ -114,6 +115,7 @@ task automatic run_test(input string name);
     "gcl_guard_band_short_entries": test_gcl_guard_band_short_entries();
     "gcl_longest_window_runs": test_gcl_longest_window_runs();
     "gcl_guard_band_across_commit": test_gcl_guard_band_across_commit();
+    "gcl_hold_short_segments": test_gcl_hold_short_segments();
     "rcvy_two_paths_line_rate": test_rcvy_two_paths_line_rate();
     "rcvy_history_once": test_rcvy_history_once();
     "rcvy_seq_rollover_timeout": test_rcvy_seq_rollover_timeout();
