@@ -47,6 +47,7 @@
 `include "ct_test_gcl_longest_window_runs.sv"
 `include "ct_test_gcl_guard_band_across_commit.sv"
 `include "ct_test_gcl_hold_short_segments.sv"
+`include "ct_test_gcl_commit_refused.sv"
 `include "ct_tb_tsn.svh"
 `include "ct_test_rcvy_two_paths_line_rate.sv"
 `include "ct_test_rcvy_history_once.sv"
@@ -116,6 +117,7 @@ task automatic run_test(input string name);
     "gcl_longest_window_runs": test_gcl_longest_window_runs();
     "gcl_guard_band_across_commit": test_gcl_guard_band_across_commit();
     "gcl_hold_short_segments": test_gcl_hold_short_segments();
+    "gcl_commit_refused": test_gcl_commit_refused();
     "rcvy_two_paths_line_rate": test_rcvy_two_paths_line_rate();
     "rcvy_history_once": test_rcvy_history_once();
     "rcvy_seq_rollover_timeout": test_rcvy_seq_rollover_timeout();
