@@ -1,13 +1,16 @@
 // A commit time in the past rolls to a later boundary of COMMIT_CYCLE. The old lists reach it
 // 4,321 ns into a cycle: an extension of 6,000 ns (even ports) stretches the previous cycle and
 // one of 2,000 ns (odd ports) cuts the cycle in progress. A second commit known too late for the
-// stretch decision cuts on every port.
+// stretch decision cuts on every port. Port 6 has one more entry, a set-and-hold that closes
+// class 7 and starts at the cycle time. It never forms a segment, so the stretched cycle keeps
+// classes 4 to 7 open until the effective time and hold_o stays low.
 task automatic test_gcl_past_commit_extension();
   localparam longint CYCLE_NS = 10_000;
   localparam longint SEGMENT_NS = 2_000;
   localparam longint INTO_CYCLE_NS = 4_321;
   localparam logic [NUM_TC-1:0] GATES[5] = '{8'h01, 8'h02, 8'h04, 8'h08, 8'hf0};
   localparam int unsigned FRAMES = 8;
+  localparam int unsigned PAST_END_PORT = 6;
   ct_gcl list;
   longint grid;
   longint target;
@@ -15,6 +18,7 @@ task automatic test_gcl_past_commit_extension();
   longint back;
   longint last_start;
   longint unsigned opened;
+  longint unsigned first_cycle;
 
   sched_start();
   grid = block_now + 20_000;
@@ -22,10 +26,12 @@ task automatic test_gcl_past_commit_extension();
     for (int port = 0; port < NUM_PORTS; port++) begin
       list = new(CYCLE_NS, (port % 2 == 0) ? 6_000 : 2_000);
       for (int i = 0; i < 5; i++) list.add(GCL_SET_GATES, GATES[(i+3*round)%5], SEGMENT_NS);
+      if (port == PAST_END_PORT) list.add(GCL_SET_AND_HOLD, 8'h01, SEGMENT_NS);
       gcl_write(port, list);
     end
     if (round == 0) begin
       sched_commit_at(grid);
+      first_cycle = cycle_at(grid);
       continue;
     end
 
@@ -88,6 +94,9 @@ task automatic test_gcl_past_commit_extension();
         end
         break;
       end
+    end
+    if (round == 1 && sched_check_hold(PAST_END_PORT, first_cycle, block_cycle - 4) == 0) begin
+      tb_error($sformatf("port %0d: no cycle of hold_o compared", PAST_END_PORT));
     end
     grid = target;
     sched_commit_done();
