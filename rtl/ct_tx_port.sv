@@ -28,10 +28,6 @@ module ct_tx_port
     output logic                    gcl_rd_bank_o,
     output logic       [GCL_AW-1:0] gcl_rd_addr_o,
     input  gcl_word_t               gcl_rd_data_i,
-    // the list engine of the port connects this
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    gcl_check_busy_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input cbs_cfg_t [NUM_SHAPERS-1:0] cbs_cfg_i,
     input logic     [     NUM_TC-1:0] backlog_i,
