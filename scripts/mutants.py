@@ -60,17 +60,46 @@ def mutate(text):
     return None
 
 
+def check_lines(lines):
+    # lines that only check the design: simulation-only blocks, the later lines of a check
+    # macro, and the condition of an elaboration or simulation error
+    checks = set()
+    guards = []
+    macro_depth = 0
+    for number, text in enumerate(lines, 1):
+        body = text.split("//")[0].strip()
+        if macro_depth > 0:
+            checks.add(number)
+            macro_depth += body.count("(") - body.count(")")
+        elif body.startswith("`CT_"):
+            macro_depth = body.count("(") - body.count(")")
+        if body.startswith(("`ifdef", "`ifndef")):
+            guards.append(body.split()[:2] == ["`ifndef", "SYNTHESIS"])
+        elif body.startswith("`else") and guards:
+            guards[-1] = False
+        elif body.startswith("`endif") and guards:
+            guards.pop()
+        elif any(guards):
+            checks.add(number)
+        following = next((line.strip() for line in lines[number:] if line.strip()), "")
+        if following.startswith(("$error", "$fatal", "$warning")):
+            checks.add(number)
+    return checks
+
+
 def candidates(files):
     pool = []
     for path in files:
         with open(path) as handle:
-            for number, text in enumerate(handle, 1):
-                body = text.split("//")[0]
-                if SKIP.match(body) or "CT_ASSERT" in body or "CT_COVER" in body:
-                    continue
-                if mutate(body):
-                    kind = "control" if CONTROL_WORDS.search(body) else "data"
-                    pool.append(f"{path}:{number}:{kind}")
+            lines = handle.readlines()
+        checks = check_lines(lines)
+        for number, text in enumerate(lines, 1):
+            body = text.split("//")[0]
+            if SKIP.match(body) or "CT_ASSERT" in body or "CT_COVER" in body or number in checks:
+                continue
+            if mutate(body):
+                kind = "control" if CONTROL_WORDS.search(body) else "data"
+                pool.append(f"{path}:{number}:{kind}")
     return pool
 
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# egress port unit tests; "full" as second argument adds a build for port 0
+# egress port unit tests; "full" as second argument adds a build for port 0, and TX_BENCHES
+# picks testbenches from scheduler, cbs, gcl, gcl_tables and port
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 build=${1:-build/unit/tx}
@@ -13,6 +14,8 @@ tests=(edits:1 random:1 random:2 priority:1 reset:1 latency:1 rate:1 gates:1 gat
 gcl_tests=(commit:1 commit:2 late:1 unwritten:1 cancel:1 cancel_join:1 cancel_join:2 hold:1 hold:2 step:1 step:2 step_commit:1 step_cancel:1 step_cancel:2 idle_step:1)
 ports=(5)
 [ "$mode" = full ] && ports=(5 0)
+benches=" ${TX_BENCHES:-scheduler cbs gcl gcl_tables port} "
+[[ $benches == *" port "* ]] || ports=()
 status=0
 
 run_one() {
@@ -27,57 +30,65 @@ run_one() {
   fi
 }
 
-obj="$build/scheduler"
-if ! verilator "${flags[@]}" --top-module tb_scheduler --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv dv/unit/tx/tb_scheduler.sv >"$obj.build.log" 2>&1; then
-  tail -n 20 "$obj.build.log"
-  echo "BUILD FAILED"
-  exit 2
+if [[ $benches == *" scheduler "* ]]; then
+  obj="$build/scheduler"
+  if ! verilator "${flags[@]}" --top-module tb_scheduler --Mdir "$obj" \
+    rtl/ct_pkg.sv rtl/ct_cbs.sv rtl/ct_scheduler.sv dv/unit/tx/tb_scheduler.sv >"$obj.build.log" 2>&1; then
+    tail -n 20 "$obj.build.log"
+    echo "BUILD FAILED"
+    exit 2
+  fi
+  for seed in 1 2; do
+    run_one "scheduler seed $seed" "$obj/scheduler.$seed.log" \
+      "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+  done
 fi
-for seed in 1 2; do
-  run_one "scheduler seed $seed" "$obj/scheduler.$seed.log" \
-    "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
-done
 
-obj="$build/cbs"
-if ! verilator "${flags[@]}" --top-module tb_cbs --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_cbs.sv dv/unit/tx/tb_cbs.sv >"$obj.build.log" 2>&1; then
-  tail -n 20 "$obj.build.log"
-  echo "BUILD FAILED"
-  exit 2
+if [[ $benches == *" cbs "* ]]; then
+  obj="$build/cbs"
+  if ! verilator "${flags[@]}" --top-module tb_cbs --Mdir "$obj" \
+    rtl/ct_pkg.sv rtl/ct_cbs.sv dv/unit/tx/tb_cbs.sv >"$obj.build.log" 2>&1; then
+    tail -n 20 "$obj.build.log"
+    echo "BUILD FAILED"
+    exit 2
+  fi
+  for seed in 1 2 3; do
+    run_one "cbs seed $seed" "$obj/cbs.$seed.log" \
+      "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+  done
 fi
-for seed in 1 2 3; do
-  run_one "cbs seed $seed" "$obj/cbs.$seed.log" \
-    "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
-done
 
-obj="$build/gcl"
-if ! verilator "${flags[@]}" --top-module tb_gcl_engine --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_engine.sv dv/unit/tx/tb_gcl_engine.sv \
-  >"$obj.build.log" 2>&1; then
-  tail -n 20 "$obj.build.log"
-  echo "BUILD FAILED"
-  exit 2
+if [[ $benches == *" gcl "* ]]; then
+  obj="$build/gcl"
+  if ! verilator "${flags[@]}" --top-module tb_gcl_engine --Mdir "$obj" \
+    rtl/ct_pkg.sv rtl/ct_gcl_phase.sv rtl/ct_gcl_eval.sv rtl/ct_gcl_countdown.sv rtl/ct_gcl_engine.sv dv/unit/tx/tb_gcl_engine.sv \
+    >"$obj.build.log" 2>&1; then
+    tail -n 20 "$obj.build.log"
+    echo "BUILD FAILED"
+    exit 2
+  fi
+  for entry in "${gcl_tests[@]}"; do
+    test=${entry%%:*}
+    seed=${entry##*:}
+    run_one "gcl $test seed $seed" "$obj/$test.$seed.log" \
+      "$obj/tb" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+  done
 fi
-for entry in "${gcl_tests[@]}"; do
-  test=${entry%%:*}
-  seed=${entry##*:}
-  run_one "gcl $test seed $seed" "$obj/$test.$seed.log" \
-    "$obj/tb" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
-done
 
-obj="$build/gcl_tables"
-if ! verilator "${flags[@]}" --top-module tb_gcl_tables --Mdir "$obj" \
-  rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_gcl_tables.sv dv/unit/tx/tb_gcl_tables.sv \
-  >"$obj.build.log" 2>&1; then
-  tail -n 20 "$obj.build.log"
-  echo "BUILD FAILED"
-  exit 2
+if [[ $benches == *" gcl_tables "* ]]; then
+  obj="$build/gcl_tables"
+  if ! verilator "${flags[@]}" --top-module tb_gcl_tables --Mdir "$obj" \
+    rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_gcl_tables.sv dv/unit/tx/tb_gcl_tables.sv \
+    >"$obj.build.log" 2>&1; then
+    tail -n 20 "$obj.build.log"
+    echo "BUILD FAILED"
+    exit 2
+  fi
+  for seed in 1 2; do
+    run_one "gcl tables seed $seed" "$obj/tables.$seed.log" \
+      "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+  done
 fi
-for seed in 1 2; do
-  run_one "gcl tables seed $seed" "$obj/tables.$seed.log" \
-    "$obj/tb" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
-done
 
 for port in "${ports[@]}"; do
   obj="$build/port$port"
