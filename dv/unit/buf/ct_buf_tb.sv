@@ -141,6 +141,71 @@ module ct_buf_tb;
       .qdrop_tc_o    ()
   );
 
+  // shared FIFO at depths that are not a power of two, against a queue model
+  localparam int unsigned FIFO_DEPTHS[3] = '{3, 5, 6};
+
+  for (genvar index = 0; index < 3; index++) begin : g_fifo_check
+    localparam int unsigned DEPTH = FIFO_DEPTHS[index];
+
+    logic push = 1'b0;
+    logic pop = 1'b0;
+    logic [15:0] push_data = '0;
+    logic [15:0] pop_data;
+    logic empty;
+    logic full;
+    logic [$clog2(DEPTH+1)-1:0] count;
+    logic [15:0] model[$];
+    logic [31:0] noise = 32'h2545_f491 + 32'(index);
+    int unsigned cycles = 0;
+    int unsigned fills = 0;
+
+    ct_fifo #(
+        .DEPTH(DEPTH),
+        .T    (logic [15:0])
+    ) u_fifo (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .push_i     (push),
+        .push_data_i(push_data),
+        .pop_i      (pop),
+        .pop_data_o (pop_data),
+        .empty_o    (empty),
+        .full_o     (full),
+        .count_o    (count)
+    );
+
+    // A generator of its own keeps the numbers that the rest of the testbench draws unchanged.
+    // Phases of 64 cycles favour pushes and pops in turn, so the FIFO fills and drains.
+    always @(negedge clk) begin
+      logic filling;
+      noise = noise ^ (noise << 13);
+      noise = noise ^ (noise >> 17);
+      noise = noise ^ (noise << 5);
+      cycles++;
+      filling = cycles[6];
+      pop = rst_n && !empty && (filling ? (noise[1:0] == 2'd0) : (noise[1:0] != 2'd0));
+      push = rst_n && (!full || pop) && (filling ? (noise[3:2] != 2'd0) : (noise[3:2] == 2'd0));
+      push_data = noise[31:16];
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        model.delete();
+      end else begin
+        if ((empty != (model.size() == 0)) || (full != (model.size() == DEPTH))
+            || (int'(count) != model.size())) begin
+          fail($sformatf("FIFO of depth %0d: empty %b, full %b, count %0d, model holds %0d", DEPTH,
+                         empty, full, count, model.size()));
+        end else if ((model.size() != 0) && (pop_data != model[0])) begin
+          fail($sformatf("FIFO of depth %0d: head %h, expected %h", DEPTH, pop_data, model[0]));
+        end
+        if (full) fills++;
+        if (pop) void'(model.pop_front());
+        if (push) model.push_back(push_data);
+      end
+    end
+  end
+
   // reference model
   class frame_c;
     cell_t cells[$];
@@ -1269,6 +1334,12 @@ module ct_buf_tb;
     if (n_done_close == 0) fail("coverage: no back-to-back completions of one frame");
     if (n_discards == 0) fail("coverage: no head discarded");
     if (min_free_count > 16) fail("coverage: buffer not exhausted");
+    if ((g_fifo_check[0].fills == 0) || (g_fifo_check[1].fills == 0)
+        || (g_fifo_check[2].fills == 0)) begin
+      fail("coverage: a FIFO of a depth that is not a power of two never filled");
+    end
+    $display("FIFOs of depth 3, 5 and 6 full in %0d, %0d and %0d cycles", g_fifo_check[0].fills,
+             g_fifo_check[1].fills, g_fifo_check[2].fills);
 
     if (errors == 0) begin
       $display("PASS buf");
