@@ -658,6 +658,10 @@ module tb_lkp;
     test_age_chain();
     test_sweep_flood();
     test_learn_sweep();
+    test_read_scan();
+    test_learn_latency();
+    // about three million cycles, and only its keys depend on the seed
+    if (seed == 1) test_age_lower_bound();
 
     check_gates();
     $display("results checked %0d (IP %0d, DEST %0d, SOURCE %0d), gate queries %0d", results,

@@ -1348,3 +1348,610 @@ task automatic test_aging_disabled();
   end
   glob_cfg.age_en = 1'b0;
 endtask
+
+localparam int unsigned FDB_ST_MOVE_EVAL = 8;
+localparam int unsigned FDB_OP_SWEEP = 2;
+
+// engine time bounds of a request, in cycles
+localparam int unsigned LEARN_BOUND = 22;
+localparam int unsigned CHAIN_BOUND = 33;
+localparam int unsigned ROW_BOUND = 22;
+localparam int unsigned LEARN_LATENCY_BOUND = 8800;
+
+typedef struct packed {
+  longint unsigned pushed;
+  longint unsigned bound_before;
+  longint unsigned rows_before;
+  logic timed;
+} learn_wait_t;
+
+// Every learn request is timed from its push into the learn queue to the end of its engine
+// request. A request pushed while latency_check is set must end within the engine bounds of the
+// requests still ahead of it, the one in progress included, and its own, plus a row bound for
+// every sweep row served meanwhile, and within the learn latency bound.
+learn_wait_t learn_waits[$];
+logic latency_check = 1'b0;
+longint unsigned bound_total = 0;
+longint unsigned rows_total = 0;
+int unsigned chain_entries = 0;
+int unsigned timed_learns = 0;
+longint unsigned latency_longest = 0;
+longint unsigned latency_longest_bound = 0;
+int unsigned chain_longest = 0;
+int unsigned ahead_most = 0;
+
+always @(posedge clk) begin
+  learn_wait_t waited;
+  longint unsigned latency;
+  longint unsigned bound;
+  if (!rst_n) begin
+    learn_waits.delete();
+    chain_entries = 0;
+  end else begin
+    if ((u_dut.u_fdb.u_engine.state_q == FDB_ST_MOVE_EVAL)
+        && (u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)) begin
+      chain_entries++;
+    end
+    if (u_dut.u_fdb.u_engine.finish && (u_dut.u_fdb.u_engine.op_q == FDB_OP_SWEEP)) rows_total++;
+    if (u_dut.u_fdb.u_engine.finish && (u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)) begin
+      bound_total += LEARN_BOUND + CHAIN_BOUND * chain_entries;
+      if (learn_waits.size() == 0) begin
+        fail("a learn ended that was never queued");
+      end else begin
+        waited = learn_waits.pop_front();
+        if (waited.timed) begin
+          latency = cycle - waited.pushed;
+          bound = bound_total - waited.bound_before + ROW_BOUND * (rows_total - waited.rows_before);
+          timed_learns++;
+          if (chain_entries > chain_longest) chain_longest = chain_entries;
+          if (latency > latency_longest) begin
+            latency_longest = latency;
+            latency_longest_bound = bound;
+          end
+          if ((latency > bound) || (latency > LEARN_LATENCY_BOUND)) begin
+            fail($sformatf("learn applied %0d cycles after its request, bound %0d (chain of %0d)",
+                           latency, bound, chain_entries));
+          end
+        end
+      end
+      chain_entries = 0;
+    end
+    if (u_dut.u_fdb.lq_push) begin
+      if (latency_check && (learn_waits.size() > ahead_most)) ahead_most = learn_waits.size();
+      learn_waits.push_back('{
+          pushed: cycle,
+          bound_before: bound_total,
+          rows_before: rows_total,
+          timed: latency_check
+      });
+    end
+  end
+end
+
+function automatic logic fdb_candidate(input mac_t mac, input vid_t vid, input int unsigned slot);
+  for (int unsigned way = 0; way < FDB_WAYS; way++) begin
+    if (fdb_slot(mac, vid, way) == slot) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+int unsigned scan_seen[string];
+string scan_pending = "";
+port_t scan_pending_port;
+
+// reads every slot of the operational view; each learned entry must be in the model, or be the
+// learn in progress, on its own port and in one of its own candidate slots
+task automatic read_scan();
+  tbl_rsp_t rsp;
+  fdb_entry_t entry;
+  string name;
+  scan_seen.delete();
+  for (int unsigned slot = 0; slot < FDB_ENTRIES; slot++) begin
+    command(TBL_FDB, TOP_READ, 1'b1, slot, '0, rsp);
+    expect_status("FDB read", rsp, TST_OK);
+    entry = fdb_entry_t'(rsp.data[$bits(fdb_entry_t)-1:0]);
+    if (!rsp.data[TBL_DATA_W-1] || entry.is_static) continue;
+    name = fdb_name(entry.mac, entry.vid);
+    if (!fdb_candidate(entry.mac, entry.vid, slot)) begin
+      fail($sformatf("slot %0d holds %s, which is not one of its candidates", slot, name));
+    end else if (fdb_model.exists(name) && !fdb_model[name].is_static
+                 && (fdb_model[name].valid != '0)) begin
+      if (entry.ports != port_bit_of(fdb_model[name].port)) begin
+        fail($sformatf("slot %0d holds %s on ports %h", slot, name, entry.ports));
+      end
+    end else if ((name != scan_pending) || (entry.ports != port_bit_of(scan_pending_port))) begin
+      fail($sformatf("slot %0d holds %s, not in the model", slot, name));
+    end
+    if (scan_seen.exists(name)) scan_seen[name]++;
+    else scan_seen[name] = 1;
+  end
+endtask
+
+task automatic learn_during_scan(input mac_t mac, input vid_t vid, input port_t port,
+                                 output logic failed);
+  scan_pending = fdb_name(mac, vid);
+  scan_pending_port = port;
+  learn_one(mac, vid, port, failed);
+  scan_pending = "";
+endtask
+
+// A scan by READ while learns move entries may miss a key or return it twice, while LOOKUP
+// finds every key. A burst of learns must drain within the learn latency bound, and a scan
+// after it returns every key exactly once.
+task automatic test_read_scan();
+  localparam int unsigned BURST = 64;
+  localparam int unsigned LEARN_GAP = 200;
+  logic failed;
+  logic done;
+  int unsigned learns = 0;
+  int unsigned moves_before;
+  int unsigned missed = 0;
+  int unsigned doubled = 0;
+  int unsigned looked_up;
+  int unsigned burst_failed = 0;
+  int unsigned burst_learned = 0;
+  int unsigned expected = 0;
+  longint unsigned last_offer;
+  longint unsigned drained;
+  string present[$];
+  mac_t burst_mac[BURST];
+  vid_t burst_vid[BURST];
+  port_t burst_port[BURST];
+  tbl_rsp_t rsp;
+  fdb_entry_t entry;
+
+  $display("test_read_scan");
+  prune_known();
+  foreach (fdb_model[name]) begin
+    if (!fdb_model[name].is_static && (fdb_model[name].valid != '0)) present.push_back(name);
+  end
+  known_traffic = 1'b1;
+  gap_max = 0;
+
+  // scan while learning
+  moves_before = fdb_moves;
+  done = 1'b0;
+  fork
+    begin
+      read_scan();
+      done = 1'b1;
+    end
+    begin
+      while (!done) begin
+        learn_during_scan({8'h12, 40'({$urandom, $urandom})}, vid_t'($urandom),
+                          port_t'($urandom_range(6)), failed);
+        learns++;
+        repeat ($urandom_range(LEARN_GAP)) @(posedge clk);
+      end
+    end
+  join
+  foreach (present[i]) begin
+    if (!scan_seen.exists(present[i])) missed++;
+  end
+  foreach (scan_seen[name]) begin
+    if (scan_seen[name] > 1) doubled++;
+  end
+  $display("read scan: %0d learns and %0d moves while it ran, %0d keys missed, %0d read twice",
+           learns, fdb_moves - moves_before, missed, doubled);
+  if (fdb_moves == moves_before) fail("no entry moved during the scan");
+
+  // LOOKUP of every key while learning
+  looked_up = known_mac.size();
+  done = 1'b0;
+  fork
+    begin
+      for (int i = 0; i < looked_up; i++) begin
+        command(TBL_FDB, TOP_LOOKUP, 1'b1, 0, fdb_data(known_mac[i], known_vid[i], '0), rsp);
+        expect_status("FDB lookup while learns move entries", rsp, TST_OK);
+        entry = fdb_entry_t'(rsp.data[$bits(fdb_entry_t)-1:0]);
+        if ((rsp.status == TST_OK) && ((entry.ports != port_bit_of(known_port[i]))
+            || !fdb_candidate(known_mac[i], known_vid[i], rsp.index))) begin
+          fail($sformatf("lookup of %s: ports %h in slot %0d",
+                         fdb_name(known_mac[i], known_vid[i]), entry.ports, rsp.index));
+        end
+      end
+      done = 1'b1;
+    end
+    begin
+      while (!done) begin
+        learn_one({8'h12, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+                  failed);
+        repeat ($urandom_range(LEARN_GAP)) @(posedge clk);
+      end
+    end
+  join
+  known_traffic = 1'b0;
+  wait_drained();
+
+  // a burst that fills the queue, then no more learning
+  for (int i = 0; i < BURST; i++) begin
+    burst_mac[i]  = {8'h14, 40'({$urandom, $urandom})};
+    burst_vid[i]  = vid_t'($urandom);
+    burst_port[i] = port_t'($urandom_range(6));
+    learn_valid <= 1'b1;
+    learn <= '{refresh: 1'b0, port: burst_port[i], vid: burst_vid[i], sa: burst_mac[i]};
+    @(posedge clk);
+    burst_failed += $countones(learn_fail);
+  end
+  learn_valid <= 1'b0;
+  last_offer = cycle;
+  repeat (2) begin
+    @(posedge clk);
+    burst_failed += $countones(learn_fail);
+  end
+  while (((u_dut.u_fdb.lq_count_q != '0) || ((u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)
+         && (u_dut.u_fdb.u_engine.state_q != FDB_ST_IDLE)))
+         && (cycle - last_offer <= LEARN_LATENCY_BOUND)) begin
+    @(posedge clk);
+    burst_failed += $countones(learn_fail);
+  end
+  drained = cycle - last_offer;
+  if (drained > LEARN_LATENCY_BOUND) fail("the learn queue did not drain within the bound");
+  repeat (4) begin
+    @(posedge clk);
+    burst_failed += $countones(learn_fail);
+  end
+  for (int i = 0; i < BURST; i++) begin
+    string name = fdb_name(burst_mac[i], burst_vid[i]);
+    command(TBL_FDB, TOP_LOOKUP, 1'b1, 0, fdb_data(burst_mac[i], burst_vid[i], '0), rsp);
+    if (rsp.status != TST_OK) continue;
+    burst_learned++;
+    known_mac.push_back(burst_mac[i]);
+    known_vid.push_back(burst_vid[i]);
+    known_port.push_back(burst_port[i]);
+    fdb_model[name] = '0;
+    fdb_model[name].valid = '1;
+    fdb_model[name].port = burst_port[i];
+  end
+  $display("read scan: burst of %0d drained %0d cycles after its last learn, %0d learned",
+           BURST, drained, burst_learned);
+  if (burst_learned + burst_failed != BURST) begin
+    fail("a learn of the burst was neither made nor failed");
+  end
+
+  // exact scan
+  read_scan();
+  foreach (fdb_model[name]) begin
+    if (fdb_model[name].is_static || (fdb_model[name].valid == '0)) continue;
+    expected++;
+    if (!scan_seen.exists(name)) fail($sformatf("scan without learning missed %s", name));
+    else if (scan_seen[name] != 1) fail($sformatf("scan without learning read %s twice", name));
+  end
+  $display("read scan: %0d learned keys, each read once with learning stopped", expected);
+endtask
+
+// Learns one at a time with lookups at full rate, up to and past the first failure, then a new
+// address every cycle, at first with no sweep and then with an aging sweep waiting and running.
+task automatic test_learn_latency();
+  localparam int unsigned SINGLE_LEARNS = 400;
+  localparam int unsigned FLOOD_CYCLES = 20000;
+  logic failed;
+  logic done;
+  int unsigned single_failures = 0;
+  int unsigned timed_before;
+
+  $display("test_learn_latency");
+  timed_learns = 0;
+  latency_longest = 0;
+  chain_longest = 0;
+  latency_check = 1'b1;
+  known_traffic = 1'b1;
+  gap_max = 0;
+  for (int i = 0; i < SINGLE_LEARNS; i++) begin
+    learn_one({8'h16, 40'({$urandom, $urandom})}, vid_t'($urandom), port_t'($urandom_range(6)),
+              failed);
+    if (failed) single_failures++;
+  end
+  known_traffic = 1'b0;
+  wait_drained();
+  $display("learn latency: %0d single learns (%0d failed), longest %0d cycles (bound %0d)",
+           timed_learns, single_failures, latency_longest, latency_longest_bound);
+  $display("learn latency: longest chain %0d", chain_longest);
+  if (chain_longest == 0) fail("no single learn searched a relocation chain");
+
+  // flood
+  timed_before = timed_learns;
+  latency_longest = 0;
+  chain_longest = 0;
+  ahead_most = 0;
+  flood_traffic = 1'b1;
+  done = 1'b0;
+  fork
+    begin
+      repeat (FLOOD_CYCLES) @(posedge clk);
+      now_step = 3;
+      glob_cfg.age_period = 32'd10;
+      glob_cfg.age_en = 1'b1;
+      while (!u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+      glob_cfg.age_en = 1'b0;
+      repeat (FLOOD_CYCLES) @(posedge clk);
+      done = 1'b1;
+    end
+    begin
+      while (!done) begin
+        learn_valid <= 1'b1;
+        learn <= '{
+            refresh: 1'b0,
+            port: port_t'($urandom_range(6)),
+            vid: vid_t'($urandom),
+            sa: {8'h18, 40'({$urandom, $urandom})}
+        };
+        @(posedge clk);
+      end
+      learn_valid <= 1'b0;
+    end
+  join
+  flood_traffic = 1'b0;
+  while (u_dut.u_fdb.u_engine.sweep_active_q || (u_dut.u_fdb.lq_count_q != '0)
+         || (u_dut.u_fdb.u_engine.state_q != FDB_ST_IDLE)) begin
+    @(posedge clk);
+  end
+  wait_drained();
+  latency_check = 1'b0;
+  $display("learn latency: %0d requests of a flood, longest %0d cycles (bound %0d)",
+           timed_learns - timed_before, latency_longest, latency_longest_bound);
+  $display("learn latency: longest chain %0d, at most %0d requests ahead", chain_longest,
+           ahead_most);
+  if (timed_learns == timed_before) fail("no request of the flood was timed");
+endtask
+
+localparam int unsigned HASH_BITS = FDB_WAYS * FDB_ROW_W;
+
+// Loops with constant bounds are unrolled and calls inlined when the testbench is built, which
+// made the elimination below one C++ function that took many minutes to compile. These bounds
+// are variables to keep the loops rolled.
+int unsigned key_bits = FDB_KEY_W;
+int unsigned hash_bits = HASH_BITS;
+
+// the candidate rows of each key bit alone, all ways side by side
+logic [HASH_BITS-1:0] bit_rows[FDB_KEY_W];
+logic bit_rows_ready = 1'b0;
+
+function automatic logic [HASH_BITS-1:0] fdb_rows(input logic [FDB_KEY_W-1:0] key);
+  logic [HASH_BITS-1:0] rows = '0;
+  if (!bit_rows_ready) begin
+    for (int unsigned index = 0; index < key_bits; index++) begin
+      for (int unsigned way = 0; way < FDB_WAYS; way++) begin
+        bit_rows[index][way*FDB_ROW_W+:FDB_ROW_W] = FDB_ROW_W'(ref_hash(
+            512'(1) << index, FDB_KEY_W, FDB_ROW_W, FDB_SEED[way]));
+      end
+    end
+    bit_rows_ready = 1'b1;
+  end
+  for (int unsigned index = 0; index < key_bits; index++) begin
+    if (key[index]) rows ^= bit_rows[index];
+  end
+  return rows;
+endfunction
+
+// A key whose candidate in way_a is in row row_a and in way_b in row_b. The hash is linear in
+// the key bits, so the key is solved by elimination from a random start that keeps mac bits
+// 47:40. Any two ways can be chosen, but the four rows of a key span only 32 bits.
+task automatic key_with(input int unsigned way_a, input int unsigned row_a,
+                        input int unsigned way_b, input int unsigned row_b,
+                        input logic [7:0] prefix, output mac_t mac, output vid_t vid);
+  logic [HASH_BITS-1:0] pivot_rows[HASH_BITS];
+  logic [FDB_KEY_W-1:0] pivot_key[HASH_BITS];
+  logic [HASH_BITS-1:0] has_pivot = '0;
+  logic [HASH_BITS-1:0] mask = '0;
+  logic [HASH_BITS-1:0] want = '0;
+  logic [HASH_BITS-1:0] vector;
+  logic [FDB_KEY_W-1:0] combination;
+  logic [FDB_KEY_W-1:0] key;
+  key = {12'($urandom), prefix, 40'({$urandom, $urandom})};
+  mask[way_a*FDB_ROW_W+:FDB_ROW_W] = '1;
+  mask[way_b*FDB_ROW_W+:FDB_ROW_W] = '1;
+  want[way_a*FDB_ROW_W+:FDB_ROW_W] = FDB_ROW_W'(row_a);
+  want[way_b*FDB_ROW_W+:FDB_ROW_W] = FDB_ROW_W'(row_b);
+  want = (want ^ fdb_rows(key)) & mask;
+  for (int unsigned index = 0; index < key_bits; index++) begin
+    if ((index >= 40) && (index < 48)) continue;
+    combination = FDB_KEY_W'(1) << index;
+    vector = bit_rows[index] & mask;
+    for (int top = int'(hash_bits) - 1; top >= 0; top--) begin
+      if (!vector[top]) continue;
+      if (!has_pivot[top]) begin
+        has_pivot[top]  = 1'b1;
+        pivot_rows[top] = vector;
+        pivot_key[top]  = combination;
+        break;
+      end
+      vector ^= pivot_rows[top];
+      combination ^= pivot_key[top];
+    end
+  end
+  for (int top = int'(hash_bits) - 1; top >= 0; top--) begin
+    if (want[top] && has_pivot[top]) begin
+      want ^= pivot_rows[top];
+      key ^= pivot_key[top];
+    end
+  end
+  mac = key[47:0];
+  vid = key[59:48];
+  if ((fdb_slot(mac, vid, way_a) != way_a * FDB_ROWS + row_a)
+      || (fdb_slot(mac, vid, way_b) != way_b * FDB_ROWS + row_b)) begin
+    fail($sformatf("no key has row %0d in way %0d and row %0d in way %0d", row_a, way_a, row_b,
+                   way_b));
+  end
+endtask
+
+// inserts a static entry and checks the slot it takes
+task automatic static_at(input mac_t mac, input vid_t vid, input int unsigned slot);
+  tbl_rsp_t rsp;
+  fdb_insert(mac, vid, 8'h01);
+  command(TBL_FDB, TOP_LOOKUP, 1'b0, 0, fdb_data(mac, vid, '0), rsp);
+  expect_status("FDB lookup of a static entry", rsp, TST_OK);
+  if (rsp.index != slot) fail($sformatf("static entry in slot %0d, expected %0d", rsp.index, slot));
+endtask
+
+// slot of a key in the operational view, and its age
+task automatic fdb_where(input mac_t mac, input vid_t vid, output int slot, output int age);
+  tbl_rsp_t rsp;
+  command(TBL_FDB, TOP_LOOKUP, 1'b1, 0, fdb_data(mac, vid, '0), rsp);
+  slot = (rsp.status == TST_OK) ? int'(rsp.index) : -1;
+  age  = int'(rsp.data[$bits(fdb_entry_t)+:FDB_AGE_W]);
+endtask
+
+localparam int unsigned ANCHOR_ROW = 1000;
+
+// slots that hold a static entry, and slots that must stay free
+logic fdb_statics[int];
+logic fdb_keep_free[int];
+
+// a static key for a slot whose other candidates in lower ways can all be filled
+task automatic static_key(input int unsigned slot, output mac_t mac, output vid_t vid);
+  int unsigned way = slot / FDB_ROWS;
+  int unsigned row = slot % FDB_ROWS;
+  logic clear;
+  do begin
+    key_with(0, (way == 0) ? row : ANCHOR_ROW, way, row, 8'h20, mac, vid);
+    clear = 1'b1;
+    for (int unsigned lower = 1; lower < way; lower++) begin
+      if (fdb_keep_free.exists(fdb_slot(mac, vid, lower))) clear = 1'b0;
+    end
+  end while (!clear);
+endtask
+
+// Fills a slot with a static entry. A new key takes its lowest free way, so the key's
+// candidates in the lower ways are filled first, way 0 always by the entry in ANCHOR_ROW.
+task automatic place_static(input int unsigned slot);
+  int unsigned pending[$];
+  mac_t pending_mac[$];
+  vid_t pending_vid[$];
+  mac_t mac;
+  vid_t vid;
+  int unsigned lower_slot;
+  logic lower_free;
+  if (fdb_statics.exists(slot)) return;
+  static_key(slot, mac, vid);
+  pending.push_back(slot);
+  pending_mac.push_back(mac);
+  pending_vid.push_back(vid);
+  while (pending.size() != 0) begin
+    lower_free = 1'b0;
+    for (int unsigned lower = 1; lower < pending[$] / FDB_ROWS; lower++) begin
+      lower_slot = fdb_slot(pending_mac[$], pending_vid[$], lower);
+      if (!fdb_statics.exists(lower_slot)) begin
+        lower_free = 1'b1;
+        break;
+      end
+    end
+    if (lower_free) begin
+      static_key(lower_slot, mac, vid);
+      pending.push_back(lower_slot);
+      pending_mac.push_back(mac);
+      pending_vid.push_back(vid);
+    end else begin
+      static_at(pending_mac[$], pending_vid[$], pending[$]);
+      fdb_statics[pending[$]] = 1'b1;
+      void'(pending.pop_back());
+      void'(pending_mac.pop_back());
+      void'(pending_vid.pop_back());
+    end
+  end
+endtask
+
+// The lower aging bound at its worst: entry A is refreshed just before a sweep reaches its row
+// near the end of the table, and is then moved by relocation into a row near the start, where
+// the later sweeps reach it early. It must age out at the fourth visit after the refresh, and
+// no earlier than three periods less one sweep bound after it.
+task automatic test_age_lower_bound();
+  // three periods less the sweep bound must exceed two periods for the bound to tell
+  localparam int unsigned PERIOD_US = 2200;
+  localparam longint unsigned NS_PER_CYCLE = 3;
+  localparam longint unsigned PERIOD_CYCLES = longint'(PERIOD_US) * 1000 / NS_PER_CYCLE;
+  localparam longint unsigned THREE_PERIODS = 3 * longint'(PERIOD_US) * 1000 / NS_PER_CYCLE;
+  localparam longint unsigned LOWER_BOUND = THREE_PERIODS - SWEEP_BOUND;
+  localparam int unsigned HIGH_ROW = 2040;
+  localparam int unsigned LOW_ROW = 3;
+  localparam int unsigned LEAD_ROWS = 30;
+  localparam int unsigned POLL_CYCLES = 64;
+  mac_t mac_a;
+  mac_t mac_b;
+  vid_t vid_a;
+  vid_t vid_b;
+  logic failed;
+  int slot;
+  int age;
+  int last_age;
+  int unsigned guard = 0;
+  longint unsigned refreshed_at;
+  longint unsigned removed_at = 0;
+
+  $display("test_age_lower_bound");
+  do_reset();
+  glob_cfg.age_en = 1'b0;
+  now_step = 3;
+  fdb_statics.delete();
+  fdb_keep_free.delete();
+  fdb_keep_free[HIGH_ROW] = 1'b1;
+  fdb_keep_free[FDB_ROWS + LOW_ROW] = 1'b1;
+
+  // Statics fill every other candidate of A and of B, so the learn of B can only move A, and
+  // only into A's free slot in row LOW_ROW.
+  key_with(0, HIGH_ROW, 1, LOW_ROW, 8'h22, mac_a, vid_a);
+  do key_with(0, HIGH_ROW, 0, HIGH_ROW, 8'h24, mac_b, vid_b);
+  while (fdb_slot(mac_b, vid_b, 1) == FDB_ROWS + LOW_ROW);
+  place_static(ANCHOR_ROW);
+  for (int unsigned way = 2; way < FDB_WAYS; way++) place_static(fdb_slot(mac_a, vid_a, way));
+  for (int unsigned way = 1; way < FDB_WAYS; way++) place_static(fdb_slot(mac_b, vid_b, way));
+  learn_one(mac_a, vid_a, 3'd2, failed);
+  fdb_where(mac_a, vid_a, slot, age);
+  if (failed || (slot != HIGH_ROW)) fail($sformatf("entry A learned into slot %0d", slot));
+
+  // refresh just ahead of the first sweep
+  glob_cfg.age_period = PERIOD_US;
+  glob_cfg.age_en = 1'b1;
+  while (!u_dut.u_fdb.u_engine.sweep_active_q
+         || (int'(u_dut.u_fdb.u_engine.sweep_row_q) < HIGH_ROW - LEAD_ROWS)) begin
+    @(posedge clk);
+  end
+  learn_valid <= 1'b1;
+  learn <= '{refresh: 1'b1, port: 3'd2, vid: vid_a, sa: mac_a};
+  @(posedge clk);
+  learn_valid <= 1'b0;
+  do begin
+    @(posedge clk);
+    guard++;
+  end while ((guard < 3) || (u_dut.u_fdb.lq_count_q != '0)
+             || ((u_dut.u_fdb.u_engine.op_q == FDB_OP_LEARN)
+             && (u_dut.u_fdb.u_engine.state_q != FDB_ST_IDLE)));
+  refreshed_at = cycle;
+  while (u_dut.u_fdb.u_engine.sweep_active_q) @(posedge clk);
+  fdb_where(mac_a, vid_a, slot, age);
+  if (age != 2) fail($sformatf("entry A has age %0d after the sweep after its refresh", age));
+
+  // relocation into the low row between sweeps
+  learn_one(mac_b, vid_b, 3'd4, failed);
+  if (failed) fail("learn of B failed");
+  fdb_where(mac_a, vid_a, slot, age);
+  if ((slot != FDB_ROWS + LOW_ROW) || (age != 2)) begin
+    fail($sformatf("entry A in slot %0d with age %0d after the learn of B", slot, age));
+  end
+  fdb_where(mac_b, vid_b, slot, age);
+  if (slot != HIGH_ROW) fail($sformatf("entry B learned into slot %0d", slot));
+
+  // one step of age a visit, and removal at the visit after age 0
+  last_age = 2;
+  while ((removed_at == 0) && (cycle - refreshed_at < 5 * PERIOD_CYCLES)) begin
+    repeat (POLL_CYCLES) @(posedge clk);
+    fdb_where(mac_a, vid_a, slot, age);
+    if (slot >= 0) begin
+      if ((age > last_age) || (age < last_age - 1)) begin
+        fail($sformatf("age of entry A went from %0d to %0d", last_age, age));
+      end
+      last_age = age;
+    end else begin
+      removed_at = cycle;
+      if (last_age != 0) fail($sformatf("entry A removed at age %0d", last_age));
+    end
+  end
+  glob_cfg.age_en = 1'b0;
+  if (removed_at == 0) begin
+    fail("entry A never aged out");
+  end else begin
+    $display("age bound: removed %0d cycles after the refresh, three periods less %0d (bound %0d)",
+             removed_at - refreshed_at, THREE_PERIODS - (removed_at - refreshed_at), LOWER_BOUND);
+    if (removed_at - refreshed_at < LOWER_BOUND) fail("entry A aged out below the lower bound");
+  end
+endtask
