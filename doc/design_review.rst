@@ -254,8 +254,14 @@ engines and shapers. Unit testbench cases are named after the testbench.
      - The specification gives the engine time of every request (``22 + 33n`` cycles for
        a learn that relocates ``n`` entries), a learn latency of at most 8,800 cycles with
        seven requests ahead, and names the longest learn of ``tb_lkp`` as a measurement.
-     - not covered as a bound. ``tb_lkp`` case ``test_learn_full`` measures the longest
-       single learn (297 to 382 cycles on seeds 1 to 3)
+     - ``tb_lkp`` case ``test_learn_latency``: each request of 400 single learns past the
+       first failure and of a learn flood, without and then with an aging sweep, is held to
+       the engine bounds of the requests ahead of it and its own, plus 22 cycles for each
+       sweep row served meanwhile, and to 8,800 cycles. On seeds 1 to 3 the longest single
+       learn took 368 to 392 cycles and the longest request of the flood 1,782 to 1,968
+       cycles, with up to eight requests ahead of one (the one in progress included).
+       ``test_learn_full`` measures the longest learn up to the first failure (297 to 382
+       cycles)
    * - DR-27
      - medium
      - A first failure at 85% cannot be guaranteed for random keys (a model of the search
@@ -284,7 +290,10 @@ engines and shapers. Unit testbench cases are named after the testbench.
        removed three periods less about 2,090 cycles after the refresh, below the stated
        three periods. A sweep slowed by load does the same.
      - The lower bound is now three periods less one sweep.
-     - not covered
+     - ``tb_lkp`` case ``test_age_lower_bound`` (seed 1): an entry refreshed 30 rows before
+       the sweep reaches it in row 2,040, then moved to row 3 by relocation, ages out at the
+       fourth visit, three periods less 1,987 cycles after the refresh, against the bound of
+       three periods less 656,734 cycles (periods of 2,200 us)
    * - DR-30
      - medium
      - If every visit writes the age of each way, an aging sweep of an 85% full table needs
@@ -320,7 +329,11 @@ engines and shapers. Unit testbench cases are named after the testbench.
        scan.
      - No change to the design. The specification states it and how to scan exactly
        (learning disabled and the queue drained, or LOOKUP of each key).
-     - not covered
+     - ``tb_lkp`` case ``test_read_scan``: a READ of every slot while learns move entries
+       returns only learned keys on their own ports in their own candidate slots (336 to
+       409 keys missed and 428 to 493 read twice on seeds 1 to 3), LOOKUP finds every key
+       while learns run, a burst of learns drains within 8,800 cycles of its last request
+       (726 to 907 cycles), and a scan after it reads every key once
    * - DR-34
      - low
      - Whether a slot is free after INSERT and DELETE of one key before any commit, and

@@ -297,12 +297,16 @@ seeds.
        with every entry visited once (also on a table filled to its first refusal, checked
        by a read of every slot), an aging sweep, the sync and a FLUSH within the sweep
        bound and LOOKUPs within their wait bound under a learning flood on a full table, and INSERT then DELETE before a
-       commit
+       commit, the latency of every learn request against the engine bounds of the requests
+       ahead of it, a scan by READ while learns move entries and after the queue drains,
+       and an entry moved from row 2,040 to row 3 aged out no earlier than the lower aging
+       bound
    * - buf
      - ``ct_buf_tb``
      - buffer and queue manager together against a model: cell data and read latency,
        admission per copy, queue order and head caches, reference counts, buffer
-       exhaustion, a sweep that takes and returns all 4,096 cells, every cell freed once
+       exhaustion, a sweep that takes and returns all 4,096 cells, every cell freed once,
+       and the shared FIFO at depths 3, 5 and 6 against a queue model
    * - tx
      - ``tb_tx_port``
      - every edit combination at lengths 14 to 2,048 against a reference editor, ``tkeep``

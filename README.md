@@ -205,6 +205,7 @@ Each line gives the issue and its reason.
 - The synthesis table above is out of date for some units: a flow synthesis of this tree gave 79,427 cells for `ct_cfg` and 54,704 for `ct_stats`.
 - `make netlist-test` and `make netlist-x` have not run on the whole switch, and the Verilator build of the flattened netlist has never been compiled. The netlist checks use the project's own RAM models, which hold read data between reads, where the platform's model drives X.
 - A unit laid out alone budgets 30% of the clock at its inputs and outputs, so a path that is combinational on both sides of a unit boundary is timed only by the linked timing of `make synth`.
-- The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). Three findings have no test: the lower aging bound, a scan by READ during learning, and the learn latency bound.
+- The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). The lower aging bound is tested on seed 1 of the lookup unit testbench only, because its case takes about three million cycles.
+- A learn request can find eight requests ahead of it, seven in the learn queue and one in progress, while the learn latency bound of 8,800 cycles counts seven. The lookup unit testbench saw eight ahead under a learn flood, and its longest latency was 1,968 cycles.
 - A refresh that finds the learn queue full is dropped, so under a flood of new source addresses a station that keeps sending can age out and be flooded to.
 - Relocation is restricted while an aging sweep runs, and about a quarter of the learns made during an aging sweep of a table filled to its first failure failed in the lookup unit testbench.
