@@ -196,6 +196,7 @@ Each line gives the issue and its reason.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, one control and one data line each, so 39 rows run. No rows have been drawn yet for the longest window and the list engine's evaluation. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
+- Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), survives its test, so `make mutants` fails. Every gate of a group has its cycle time loaded before the walk reads it, and a flip between load and walk loads the rest of the group again, so the reset value is never read. Both waivers allowed are already taken, so the row is not waived.
 - `.ci/run` misses its 15-minute aim. On a clean clone with an empty HOME of this tree it passed in 1,228 s of wall time (20.5 minutes) on the 8-core machine with little other load: lint and the tests took 704 s, formal 12 s and the 31 planted faults 512 s, with elaboration beside them, and the run used 112 minutes of user CPU time in all.
 - The logic added in this tree (the queue-head and context discards, the cancel and resume of the list engine, the stream gate resume and the shaper's parameter version) has not been synthesized or timed. The stream gate resume adds about 2,300 flip-flops and 37 bits to every entry of both view RAM copies, and the list engine about 640 flip-flops a port.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
