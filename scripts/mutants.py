@@ -74,12 +74,14 @@ def check_lines(lines):
         elif body.startswith("`CT_"):
             macro_depth = body.count("(") - body.count(")")
         if body.startswith(("`ifdef", "`ifndef")):
-            guards.append(body.split()[:2] == ["`ifndef", "SYNTHESIS"])
+            directive, name = (body.split() + [""])[:2]
+            guards.append((name == "SYNTHESIS", directive == "`ifndef" and name == "SYNTHESIS"))
         elif body.startswith("`else") and guards:
-            guards[-1] = False
+            about_synthesis, sim_only = guards[-1]
+            guards[-1] = (about_synthesis, about_synthesis and not sim_only)
         elif body.startswith("`endif") and guards:
             guards.pop()
-        elif any(guards):
+        elif any(sim_only for _, sim_only in guards):
             checks.add(number)
         following = next((line.strip() for line in lines[number:] if line.strip()), "")
         if following.startswith(("$error", "$fatal", "$warning")):
