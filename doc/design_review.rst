@@ -12,7 +12,10 @@ plan's review, by a reviewer who read only the specification. Findings DR-35 to 
 come from the same kind of review of the rules for a CANCEL and a time step, which keep
 every port list and stream gate in its own phase, and of the discard of frames that fit no
 window. Findings DR-51 to DR-53 come from a code review of the landed scheduler, list
-engines and shapers. Unit testbench cases are named after the testbench.
+engines and shapers. DR-54 comes from a later code review of the guard band, and DR-55 to
+DR-64 from a review, by a reader of the specification alone, of the exact close, the
+unbounded longest window, the advance bound and the list check that fixed it. Unit testbench
+cases are named after the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +32,8 @@ engines and shapers. Unit testbench cases are named after the testbench.
        them. A 1,514-byte frame (12.3 us) never fits a guard band that only looks at the
        current and next entry, so class 0 never sends.
      - The time to the class gate's next close is searched across entries, wrapping over
-       the cycle, up to the longest frame time at the port speed. Where the search window
-       ends first, the guard band is conservative, and the specification says when.
+       the cycle, up to the longest frame time at the port speed. The close is now exact
+       over any number of entries (see DR-54).
      - gcl_guard_band_long_open
    * - DR-2
      - high
@@ -474,8 +477,9 @@ engines and shapers. Unit testbench cases are named after the testbench.
      - ``tb_gcl_engine`` cases step and step_commit, whose model builds the list from ``S``
    * - DR-49
      - medium
-     - A ``hold_o`` edge advanced by up to 4,095 ns cannot be met when it falls before the
-       join of a new list or within 400 cycles after a step, and no lateness was stated.
+     - A ``hold_o`` edge advanced by up to 640 ns (4,095 ns before the advance bound)
+       cannot be met when it falls before the join of a new list or within 400 cycles after
+       a step, and no lateness was stated.
      - No change to the design. The specification lets such edges come late, up to the
        join or up to 400 cycles after the step.
      - ``tb_gcl_engine`` cases hold and step_commit, with advances up to 150 ns. The
@@ -521,3 +525,94 @@ engines and shapers. Unit testbench cases are named after the testbench.
      - ``tb_cbs`` case ``flip`` (300 commits of new slopes, limits and speeds under load,
        most with a charge in the pipeline, credit compared every cycle) and
        cbs_credit_replay (a commit that doubles the idle slope in mid window)
+   * - DR-54
+     - high
+     - A 1G port runs sixteen 2 us entries (cycle 32 us), class 0 open in all of them and
+       class 7 in every other one. The close of class 0 was taken over a window of four
+       segments (8 us), so every 1,514-byte class 0 frame (12.3 us) fitted no window and was
+       discarded as DROP_OVERRUN, although its gate never closes. ``hold_o`` took the hold
+       state of the fourth segment when an advance reached past four short segments.
+     - Every list entry is stored with the open run that follows it for each class, found
+       by a check of every written list at ARM, so the close is the end of the open run
+       across any number of segments, the cycle wrap and a pending commit (IEEE
+       802.1Q-2022, 8.6.8.4). The longest window counts whole open runs. ``hold_o`` is exact
+       for advances up to 640 ns over a window of eight segments, and a commit with a larger
+       advance, a segment shorter than 128 ns or more than 12 entries in a row without a
+       segment is refused.
+     - gcl_guard_band_short_entries, gcl_longest_window_runs, gcl_guard_band_across_commit,
+       gcl_hold_short_segments, gcl_commit_refused, ``tb_gcl_engine`` cases runs,
+       runs_cancel, runs_step and hold_far (close, gates and ``hold_o`` compared every cycle
+       with 128 ns segments and runs of 1 to 256 entries), ``tb_tx_port`` case long_run,
+       ``tb_gcl_tables`` (run values and refusals against a forward walk)
+   * - DR-55
+     - high
+     - A list that passes the check at ARM laid its entries past ``C`` out in a stretched
+       cycle, so an accepted list could show 10 ns segments or 254 entries in a row without
+       a segment.
+     - The segment in force at ``S + C`` lasts until ``T`` in a stretched cycle and no later
+       entry is laid out, as cycle-time extension in IEEE 802.1Q-2022, 8.6.9, extends the
+       last entry. The check needs the nominal cycle only.
+     - gcl_past_commit_extension (entries past ``C`` in a stretched cycle), ``tb_gcl_engine``
+       case runs (stretched cycles)
+   * - DR-56
+     - high
+     - A run across ``T``, through a stretch or through a held segment can be longer than
+       ``L(c)``, so a frame that the discard rule calls "never fits" could start, and the
+       outcome was a race between the start and the discard.
+     - The start check and the look-ahead also require ``W + 16 <= L(c)`` while ``L(c)``
+       applies, so a frame is discarded by the rule exactly when it can never start.
+     - gcl_longest_window_runs, gcl_context_never_fits, gcl_commit_long_head
+   * - DR-57
+     - high
+     - A forward step during the list check lets the block time reach ``T`` before the check
+       or the join ends, and the port's state from ``T`` to the flip was not defined.
+     - The flip waits for the check, the port shows its old list until the flip, and a flip
+       that finds its list not joined holds the port from the flip for 4,096 ns and then
+       resumes the new list in phase with ``P = T``.
+     - not covered at the top level: no test steps the block time during a check; the
+       ``tb_gcl_engine`` cases run commits whose check is still busy at the effective time
+   * - DR-58
+     - medium
+     - "Pending" was undefined before ``T`` is known, and a CANCEL, a refusal or a step could
+       leave a started frame running past a close.
+     - A commit is pending from the cycle its effective time is known to the port (after its
+       check) until the flip, and a start is judged on the timeline known at its check. A
+       started frame runs past a close added later by at most its wire time.
+     - gcl_guard_band_across_commit, gcl_cancel_in_phase
+   * - DR-59
+     - medium
+     - Two sections disagreed on the hold state after an entry of zero duration.
+     - An entry that forms no segment changes no state, the hold state included, in both
+       sections.
+     - ``tb_gcl_engine`` case runs (lists with entries of zero duration)
+   * - DR-60
+     - medium
+     - The time the walk of ``L(c)`` takes was not given, so the 2 us discard bound could not
+       be checked after a flip.
+     - The walk measures the first cycle whose first segment is built after the join and
+       ends when its last segment is built.
+     - gcl_commit_long_head, ``tb_tx_port`` case window
+   * - DR-61
+     - low
+     - A failed ARM did not clear stale refusal bits, and a list refusal read the same as an
+       advance refusal.
+     - Every ARM decision clears COMMIT_STATUS bits 3, 4, 5 and 15:8. Bit 4 gives a refusal of
+       the list check and bit 5 one of the advance bound.
+     - gcl_commit_refused, ``tb_ct_cfg``
+   * - DR-62
+     - low
+     - A CANCEL at block time exactly ``S + C`` in a stretched cycle fell under no rule.
+     - The third CANCEL rule covers "at or after ``S + C``".
+     - not covered: no test places a CANCEL on that cycle
+   * - DR-63
+     - low
+     - The claim that a start in a segment built 64 cycles earlier is never delayed failed in
+       the 16 cycles after a join.
+     - The claim now also needs 16 cycles after the last event.
+     - ``tb_gcl_engine`` case runs (close compared every cycle, lag measured at 11 cycles)
+   * - DR-64
+     - low
+     - After a CANCEL that comes before the old list diverges, no limit was given on early
+       closes.
+     - A close can be early for at most 48 cycles after such a CANCEL.
+     - ``tb_gcl_engine`` case runs_cancel
