@@ -13,7 +13,7 @@ ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.
 
 MODEL_BUILD ?= $(BUILD)/model
 # units whose planted faults run in CI
-MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer dec resume countdown fifo arb
+MUTANT_UNITS ?= rx buf lkp tx cfg sched psfp frer dec resume countdown fifo arb window eval check far head
 
 # COVERAGE=1 builds the tests with line, branch and cover point counters, and make coverage then
 # reads the data that make test leaves (the instrumented model runs about half as fast)
