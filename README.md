@@ -42,8 +42,8 @@ fail, are listed under known issues.
 | filtering and policing | stream filters with maximum SDU and oversize blocking, 256 stream gates with lists from a shared pool of 1,024 entries and internal priority values, 512 two-rate three-color meters (color aware, coupling, drop on yellow, mark all red), per-stream filter counters |
 | replication and elimination | sequence generation for 1,024 streams, splitting to a port set, sequence recovery (vector with a history of 1 to 32, match), reset timeout, latent error detection, recovery counters, separate recovery states for streams changed by a commit |
 | buffer and queues | 4,096 cells with even write and odd read slots, linked free list with one-write splice, frame table by head cell, 64 queues with head caches, multicast reference counts, per-queue and per-port admission |
-| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times, length-aware guard band, two credit-based shapers per port (idle and send slopes, high and low credit, credit frozen while the class gate is closed), strict priority among eligible classes per stream, per-class maximum SDU at admission and at the queue head, discard of frames that fit no window of their class (DROP_OVERRUN), per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
-| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, stretch or cut of running lists, post-commit sync, cancel that leaves every port list and stream gate in its own phase, resume of every list in its phase after a time step, per-port counters with 64-bit byte counters, per-port and per-class transmit and drop counters, interrupt |
+| egress | gate control list of 256 entries per port in admin and operational banks with cycle time and extension, hold and release with advance times of up to 640 ns, guard band on the exact close of each class's open run (across any number of entries, the cycle wrap and a pending commit), two credit-based shapers per port (idle and send slopes, high and low credit, credit frozen while the class gate is closed), strict priority among eligible classes per stream, per-class maximum SDU at admission and at the queue head, discard of frames that fit no window of their class (DROP_OVERRUN), per-class express or preemptable status, two egress contexts per port, VLAN tag insertion, removal and rewrite, R-TAG insertion and removal, destination rewrite |
+| configuration | APB4 slave, table commands routed to their units, admin and operational views of tables and traffic registers, commit at a programmed time with the past-time rule, a check of every written port list at ARM that refuses segments shorter than 128 ns, long runs of empty entries and hold advances above 640 ns, stretch (last segment extended) or cut of running lists, post-commit sync, cancel that leaves every port list and stream gate in its own phase, resume of every list in its phase after a time step, per-port counters with 64-bit byte counters, per-port and per-class transmit and drop counters, interrupt |
 
 ## Building and testing
 
@@ -176,10 +176,8 @@ Each line gives the issue and its reason.
 - The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
 - The timing figures are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout, and only one unit has been laid out.
 - The whole-design synthesis and timing figures come from the tree before the credit-based shapers, the per-class maximum SDU and counters, the look-ahead guard band change, the recovery flag rewrite and the file splits, so those changes are timed only where the section above says so.
-- The scheduling engine looks at four following segments for the guard band, so it is conservative with short segments, and segments shorter than 128 ns are not supported.
 - A frame that no longer fits when its stream becomes free, because the MAC took the previous frame slower than the line rate, waits in its egress context and holds its stream until a window in which it fits. A frame that fits no window of the list is discarded instead.
-- A frame that misses the longest window of its class by less than one cycle's advance of the block time is discarded, although a start check that falls exactly on an opening could still pass it.
-- The 2 us bound on the discard of a frame that fits no window was measured only in the egress port unit testbench (at most 1,455 ns with slow read grants). A drained frame reads its cells at normal priority, and the bound is not checked at the top level under load.
+- The 2 us bound on the discard of a frame that fits no window was measured only in the egress port unit testbench (at most 858 ns for a frame discarded from an egress context, which reads at most the two cells it had staged), and it is not checked at the top level under load.
 - A CANCEL that comes after the normal end of a stretched cycle keeps the stretched gate state for 1,536 ns before the old list resumes, because the stretch has already been shown at the port. A class that the stretch closes stays closed that long.
 - For up to 8 cycles after a CANCEL a transition of the old list can come late, and for 32 cycles a close can be reported early, because the list engine rebuilds its window in that time.
 - A port list resumes exactly at 4,096 ns after a time step only while the block time advances by at most 12 ns a cycle, and a stream gate at 16,000 ns only while it advances by at most 3.8 ns a cycle and the running stream gate lists hold 1,024 entries or fewer in all, because the resume is computed sequentially. Beyond that the held state lasts longer.
@@ -198,7 +196,7 @@ Each line gives the issue and its reason.
 - The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, one control and one data line each, so 39 rows run. No rows have been drawn yet for the longest window and the list engine's evaluation. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
 - Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), survives its test, so `make mutants` fails. Every gate of a group has its cycle time loaded before the walk reads it, and a flip between load and walk loads the rest of the group again, so the reset value is never read. Both waivers allowed are already taken, so the row is not waived.
 - `.ci/run` misses its 15-minute aim. On a clean clone with an empty HOME of this tree it passed in 1,228 s of wall time (20.5 minutes) on the 8-core machine with little other load: lint and the tests took 704 s, formal 12 s and the 31 planted faults 512 s, with elaboration beside them, and the run used 112 minutes of user CPU time in all.
-- The logic added in this tree (the queue-head and context discards, the cancel and resume of the list engine, the stream gate resume and the shaper's parameter version) has not been synthesized or timed. The stream gate resume adds about 2,300 flip-flops and 37 bits to every entry of both view RAM copies, and the list engine about 640 flip-flops a port.
+- The whole-design synthesis of `make synth` was run on the tree before the exact close, the list check and the context discard change, so those are timed only where the sections above say so. It failed setup by 141 ps on 506 endpoints, all in the resume walk of the list engine (`u_gcl/u_phase/high_q`), from the block time through the cancel decision into a 40-bit increment. The walk's start is now registered, which this tree carries, but the whole design was not synthesized again.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
 - Coverage is not part of `.ci/run`. The instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim, and `make coverage` was last run on a tree without the queue-head discard and the new cancel and step paths, where 4 of its 68 cover points were never hit (`c_cancel_after_join`, `c_step_armed`, `c_head_discard` and `c_reset_over_forward`, which its own recovery unit case `reset_over_forward` misses).
