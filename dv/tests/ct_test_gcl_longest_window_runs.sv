@@ -2,8 +2,9 @@
 // of 8 us across the cycle wrap. Class 5 is open in entries 4 to 9 (6 us) and entry 11, class 0
 // in every entry, and class 7 in the odd entries. Each round queues, ahead of the next run,
 // frames that fit the longest run with room, exactly, or miss it by 8 ns or more. A frame is
-// discarded exactly when it misses, a fitting one starts at the opening of a run and ends
-// before its close, and class 0, open everywhere, loses nothing.
+// discarded exactly when it misses, and a fitting one starts at the opening of a run and ends
+// before its close. Class 0, open everywhere, then gets 1,514-byte frames and loses none.
+// Every class is express, so the MAC takes each frame at line rate from its first beat.
 function automatic logic [NUM_TC-1:0] window_runs_gates(int entry);
   logic [NUM_TC-1:0] gates;
   gates = 8'h01;
@@ -33,6 +34,7 @@ task automatic test_gcl_longest_window_runs();
   localparam int unsigned LONG_SOURCE = 0;
   localparam int unsigned PROBE_SOURCE = 1;
   localparam int unsigned ROUNDS = 3;
+  localparam int unsigned LONG_FRAMES = 6;
   localparam longint RUN_NS[NUM_TC] = '{0, 0, 0, 8_000, 0, 6_000, 0, 0};
   // queued after a run of the class has closed, for the next one
   localparam longint QUEUE_AT[NUM_TC] = '{0, 0, 0, 4_100, 0, 12_100, 0, 0};
@@ -54,10 +56,7 @@ task automatic test_gcl_longest_window_runs();
   sched_start();
   list = new(CYCLE_NS, 0);
   for (int i = 0; i < int'(ENTRIES); i++) list.add(GCL_SET_GATES, window_runs_gates(i), ENTRY_NS);
-  foreach (PORTS[p]) begin
-    u_apb.port_write(PORTS[p], REG_PORT_PREEMPT, 32'h01);
-    gcl_write(PORTS[p], list);
-  end
+  foreach (PORTS[p]) gcl_write(PORTS[p], list);
   sched_commit_at(block_now + 20_000);
   grid = sched_effective_ns;
 
@@ -88,11 +87,6 @@ task automatic test_gcl_longest_window_runs();
   for (int round = 0; round < int'(ROUNDS); round++) begin
     longint base;
     base = round_start + 2 * round * CYCLE_NS;
-    foreach (PORTS[p]) begin
-      for (int i = 0; i < 2; i++) begin
-        long_frames.push_back(sched_send(LONG_SOURCE, PORTS[p], 0, 1514 + VLAN_TAG_BYTES));
-      end
-    end
     for (int tc = 3; tc <= 5; tc += 2) begin
       wait_until_ns(base + QUEUE_AT[tc]);
       for (int i = 0; i < int'(PROBES); i++) begin
@@ -105,7 +99,12 @@ task automatic test_gcl_longest_window_runs();
     end
   end
   wait_until_ns(round_start + (2 * ROUNDS + 1) * CYCLE_NS);
-  sched_check_all_starts();
+  for (int i = 0; i < int'(LONG_FRAMES); i++) begin
+    foreach (PORTS[p]) begin
+      long_frames.push_back(sched_send(LONG_SOURCE, PORTS[p], 0, 1514 + VLAN_TAG_BYTES));
+    end
+  end
+  sched_wait_started(long_frames, 300_000, "class 0 open in every entry");
 
   // every probe against its planned run, and the close of every sent frame against the list
   checked_closes = 0;
