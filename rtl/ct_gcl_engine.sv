@@ -405,6 +405,9 @@ module ct_gcl_engine
     cycle_end        = 1'b0;
     save             = 1'b0;
     save_nominal     = 1'b0;
+    use_new          = 1'b0;
+    use_old          = 1'b0;
+    resume_active    = 1'b0;
     phase_start      = 1'b0;
     phase_abort      = 1'b0;
     slot_d           = slot_now;
@@ -779,9 +782,9 @@ module ct_gcl_engine
       .abort_i  (phase_abort),
       .lead_i   (resume_lead),
       .now_i    (now_i),
-      .base_i   (base_d),
-      .cycle_i  (cycle_d),
-      .len_i    (len_d),
+      .base_i   (base_q),
+      .cycle_i  (cycle_q),
+      .len_i    (len_q),
       .rd_en_o  (phase_rd_en),
       .rd_addr_o(phase_rd_addr),
       .rd_data_i(rd_data_i.entry),

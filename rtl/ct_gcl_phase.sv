@@ -36,6 +36,7 @@ module ct_gcl_phase
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_START,
     ST_THRESHOLD,
     ST_DIFF_LOW,
     ST_DIFF_HIGH,
@@ -47,6 +48,8 @@ module ct_gcl_phase
   } state_e;
 
   state_e state_q;
+  logic [LEAD_W-1:0] lead_q;
+  time_t now_q;
   logic [HALF_W:0] low_q;
   logic [HALF_W-1:0] high_q;
   time_t base_q;
@@ -94,6 +97,19 @@ module ct_gcl_phase
   end
   assign interval_left = {1'b0, interval_q} - left_q;
 
+  // Lead and now are registered and loaded in the cycle after start_i, together with the base,
+  // cycle and length given in that cycle. This keeps the late start decision of the engine off
+  // the operand muxes, and the resume time is still the now of the start cycle plus its lead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q <= '0;
+      now_q  <= '0;
+    end else begin
+      lead_q <= lead_i;
+      now_q  <= now_i;
+    end
+  end
+
   // The resume time is now plus the lead. Its offset in the cycle is the remainder of its
   // distance to the base, one bit a cycle with each 64-bit add split over two cycles. The
   // entries are then walked one a cycle until the one that covers the offset.
@@ -122,19 +138,22 @@ module ct_gcl_phase
       rest_q       <= '0;
       ready_q      <= 1'b0;
     end else if (start_i) begin
-      low_q   <= {1'b0, now_i[HALF_W-1:0]} + (HALF_W + 1)'(lead_i);
-      high_q  <= now_i[TIME_W-1:HALF_W];
-      base_q  <= base_i;
-      cycle_q <= cycle_i;
-      len_q   <= len_i;
       ready_q <= 1'b0;
-      state_q <= ST_THRESHOLD;
+      state_q <= ST_START;
     end else if (abort_i) begin
       state_q <= ST_IDLE;
       ready_q <= 1'b0;
     end else begin
       unique case (state_q)
         ST_IDLE: ;
+        ST_START: begin
+          low_q   <= {1'b0, now_q[HALF_W-1:0]} + (HALF_W + 1)'(lead_q);
+          high_q  <= now_q[TIME_W-1:HALF_W];
+          base_q  <= base_i;
+          cycle_q <= cycle_i;
+          len_q   <= len_i;
+          state_q <= ST_THRESHOLD;
+        end
         ST_THRESHOLD: begin
           high_q  <= high_q + HALF_W'(low_q[HALF_W]);
           state_q <= ST_DIFF_LOW;
