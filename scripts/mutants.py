@@ -9,6 +9,8 @@ from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+EQUIVALENT = "dv/mutants/equivalent.tsv"
+PASSED = ("killed", "proved equivalent")
 HEADER = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # fixed operator list, tried in this order
@@ -148,15 +150,32 @@ def apply_row(row, build):
     return work
 
 
-def run_one(row, build):
+def read_pairs(path):
+    pairs = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, value = line.rstrip("\n").split("\t", 1)
+                    pairs[key] = value
+    return pairs
+
+
+def run_one(row, build, proofs):
     work = apply_row(row, build)
     if work is None:
         return row, "line gone"
-    result = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True, text=True)
+    # an equivalence proof replaces the test, with the unchanged tree as the reference
+    proof = proofs.get(row["id"])
+    command = proof or row["test"]
+    result = subprocess.run(["bash", "-c", command], cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, GOLD=os.getcwd()))
     output = result.stdout + result.stderr
     with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
         handle.write(output)
     shutil.rmtree(work, ignore_errors=True)
+    if proof:
+        return row, "proved equivalent" if result.returncode == 0 else "NOT PROVED"
     if "BUILD FAILED" in output:
         return row, "build error"
     return row, "killed" if result.returncode != 0 else "SURVIVED"
@@ -167,24 +186,19 @@ def run(args):
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
     os.makedirs(args.build, exist_ok=True)
-    waived = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    number, reason = line.rstrip("\n").split("\t", 1)
-                    waived[number] = reason
+    waived = read_pairs(WAIVERS)
+    proofs = read_pairs(EQUIVALENT)
     # a row that builds the top-level testbench takes longest, so it starts first
     order = sorted(rows, key=lambda row: "dv/tb/run.sh" not in row["test"])
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.build), order))
+        results = list(pool.map(lambda row: run_one(row, args.build, proofs), order))
     results.sort(key=lambda result: int(result[0]["id"]))
     failed = 0
     for row, verdict in results:
         note = ""
-        if verdict != "killed" and row["id"] in waived:
+        if verdict not in PASSED and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif verdict != "killed":
+        elif verdict not in PASSED:
             failed += 1
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}{note}")
     print(f"{len(results) - failed} passed, {failed} failed")
