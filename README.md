@@ -57,7 +57,7 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
 | `make coverage` | merges the coverage data that `make test COVERAGE=1` leaves (line, branch and the cover points of `doc/test_plan.rst`), prints a table per file of `rtl/` and every cover point with its count, and fails below 90% of lines or branches or on a cover point never hit; exclusions and their reasons are in `dv/coverage/exclusions.txt` (outside CI for now) |
 | `make formal` | SymbiYosys proofs of `formal/*.sby`, two at a time, one line per proof with its engine, depth and result; an undecided or failed proof fails the target |
-| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests; the decision pipeline fault (row 18) builds the top-level testbench in its copy and starts first |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests; the decision pipeline fault (row 18) builds the top-level testbench in its copy and starts first. A row listed in `dv/mutants/equivalent.tsv` is instead proved equivalent to the unchanged tree by its command there, and an undecided proof fails the target like a surviving fault |
 | `make target-load` | the full-load target at 20,000 frames per port, on a build of its own at `-O2` (outside per-landing CI) |
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
@@ -92,6 +92,7 @@ tree, the line says so.
 | structural checks, 27 unit runs and the top | all pass; 69 s of wall time and 66 s of CPU time at a load average of 14, after the recovery unit's commit flags were written as whole vectors (346 s of CPU time in `ct_decide` alone before) | at most 5 minutes | `make elab` |
 | simulation speed, 64-byte load at 500 frames per port (134,080 cycles), two builds run side by side | 12,650 cycles per CPU second for the `-O2` build of `make target-load` with the trailer read at tlast, against 12,010 for an `-O1` build of the earlier testbench; a four-thread build of the design ran at 340 to 1,600 cycles per second of wall time on the shared machine | both full loads in under an hour | `make target-load` |
 | planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
+| equivalence proof of planted fault 34 (`dv/mutants/prove.sh`) | proved by 1-induction in 44 s of wall time and about 45 s of CPU time, in place of the catching test run of 22 s | every planted fault killed or proved equivalent | `make mutants` |
 | top-level testbench build | 155 s of wall time with 8 jobs on an otherwise idle 8-core machine (874 s of CPU time), on the tree before the shaper merge; about 12 minutes with 6 jobs on the machine shared at a load average above 20 | at most 5 minutes | `make test` |
 | synthesis and pre-placement timing, whole design (tree before the credit-based shapers, the per-class maximum SDU and counters, and the split FDB and stream gate engines) | 1,335,396 cells (180,071 flip-flops), 575,437 um2 (397,389 um2 in 161 RAM macros), +838 ps worst setup slack with ideal clocks and no wires, no failing endpoint | 320 MHz on ASAP7 | `make synth` |
 
@@ -196,7 +197,7 @@ Each line gives the issue and its reason.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, one control and one data line each, so 39 rows run. No rows have been drawn yet for the longest window and the list engine's evaluation. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
-- Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), survives its test, so `make mutants` fails. Every gate of a group has its cycle time loaded before the walk reads it, and a flip between load and walk loads the rest of the group again, so the reset value is never read. Both waivers allowed are already taken, so the row is not waived.
+- Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), cannot be killed by a test, because every gate of a group has its cycle time loaded before the walk reads it. It is proved equivalent instead, by a SymbiYosys miter of the module against the row's copy in which every other register agrees and `cycle_q` may differ only while its gate waits for its load (`dv/mutants/resume_cycle_equiv.sv`). eqy left the module undecided, because its induction cannot carry that relation and a walk can take about a thousand cycles. A change to the resume's states or load order can leave the proof undecided, and then `make mutants` fails until the relation is updated. Rows 9 and 10 remain waived. The same kind of proof of the scheduler, which contains the credit-based shapers, was still undecided after 5 to 16 minutes with each of five engines (k-induction with bitwuzla, yices and boolector, abc pdr, and abc scorr before pdr), and row 9 also needs the frame-end contract that `a_order_no_underflow` checks as an assumption.
 - `.ci/run` misses its 15-minute aim. On a clean clone with an empty HOME of this tree it passed in 1,228 s of wall time (20.5 minutes) on the 8-core machine with little other load: lint and the tests took 704 s, formal 12 s and the 31 planted faults 512 s, with elaboration beside them, and the run used 112 minutes of user CPU time in all.
 - The logic added in this tree (the queue-head and context discards, the cancel and resume of the list engine, the stream gate resume and the shaper's parameter version) has not been synthesized or timed. The stream gate resume adds about 2,300 flip-flops and 37 bits to every entry of both view RAM copies, and the list engine about 640 flip-flops a port.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
