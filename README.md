@@ -92,7 +92,7 @@ tree, the line says so.
 | structural checks, 27 unit runs and the top | all pass; 69 s of wall time and 66 s of CPU time at a load average of 14, after the recovery unit's commit flags were written as whole vectors (346 s of CPU time in `ct_decide` alone before) | at most 5 minutes | `make elab` |
 | simulation speed, 64-byte load at 500 frames per port (134,080 cycles), two builds run side by side | 12,650 cycles per CPU second for the `-O2` build of `make target-load` with the trailer read at tlast, against 12,010 for an `-O1` build of the earlier testbench; a four-thread build of the design ran at 340 to 1,600 cycles per second of wall time on the shared machine | both full loads in under an hour | `make target-load` |
 | planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
-| equivalence proof of planted fault 34 (`dv/mutants/prove.sh`) | proved by 1-induction in 44 s of wall time and about 45 s of CPU time, in place of the catching test run of 22 s | every planted fault killed or proved equivalent | `make mutants` |
+| equivalence proof of planted fault 34 (`dv/mutants/prove.sh`) | proved by 1-induction in 44 s and 52 s of wall time in two runs at a load average of about 20, about 45 s of CPU time each, in place of the catching test run of 22 s | every planted fault killed or proved equivalent | `make mutants` |
 | top-level testbench build | 155 s of wall time with 8 jobs on an otherwise idle 8-core machine (874 s of CPU time), on the tree before the shaper merge; about 12 minutes with 6 jobs on the machine shared at a load average above 20 | at most 5 minutes | `make test` |
 | synthesis and pre-placement timing, whole design (tree before the credit-based shapers, the per-class maximum SDU and counters, and the split FDB and stream gate engines) | 1,335,396 cells (180,071 flip-flops), 575,437 um2 (397,389 um2 in 161 RAM macros), +838 ps worst setup slack with ideal clocks and no wires, no failing endpoint | 320 MHz on ASAP7 | `make synth` |
 
