@@ -79,8 +79,8 @@ tree, the line says so.
 | figure | result | requirement | make target |
 |---|---|---|---|
 | last byte in to first byte out, 10G to idle 10G express path, other seven ports loaded and aligned | 32 cycles worst | at most 40 cycles | `make test` (`dr6_latency_aligned`) |
-| full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, no drop counted); 4.48 million cycles in 567 s of wall time, 7,900 cycles per second (423 s of CPU time), beside the 1,518-byte run on a shared machine, on the tree before the shaper merge | no loss at 20,000 frames per port | `make target-load` |
-| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` on the tree before the shaper merge ran at 7,015 to 8,900 cycles per second and was stopped unfinished after 2,288 s, past cycle 15 million with 62,868 of 160,000 frames out (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
+| full load on all eight ports, 64-byte unicast | pass, no loss at 20,000 frames per port (160,056 frames matched, 0 unexpected); 717 s of wall time and 706 s of CPU time on a machine shared with synthesis and layout runs, on the tree before the exact close and the list check | no loss at 20,000 frames per port | `make target-load` |
+| full load on all eight ports, 1,518-byte unicast | no loss at 60 frames per port; the 20,000-frame run of `make target-load` has never finished: on the tree before the exact close it ran at 2,400 to 8,850 cycles per second on a shared machine and was stopped after 2 h 33 min, at cycle 25 million with 78,108 of 160,000 frames out and no mismatch reported (see known issues) | no loss at 20,000 frames per port | `make test` (`target_load_1518`, reduced count) |
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
@@ -94,7 +94,7 @@ tree, the line says so.
 | planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
 | equivalence proof of planted fault 34 (`dv/mutants/prove.sh`) | proved by 1-induction in 44 s and 52 s of wall time in two runs at a load average of about 20, about 45 s of CPU time each, in place of the catching test run of 22 s | every planted fault killed or proved equivalent | `make mutants` |
 | top-level testbench build | 155 s of wall time with 8 jobs on an otherwise idle 8-core machine (874 s of CPU time), on the tree before the shaper merge; about 12 minutes with 6 jobs on the machine shared at a load average above 20 | at most 5 minutes | `make test` |
-| synthesis and pre-placement timing, whole design (tree before the credit-based shapers, the per-class maximum SDU and counters, and the split FDB and stream gate engines) | 1,335,396 cells (180,071 flip-flops), 575,437 um2 (397,389 um2 in 161 RAM macros), +838 ps worst setup slack with ideal clocks and no wires, no failing endpoint | 320 MHz on ASAP7 | `make synth` |
+| synthesis and pre-placement timing, whole design (tree before the exact close, the list check and the context discard change) | 1,825,699 cells (220,580 flip-flops), 637,898 um2 with 161 RAM macros, -141 ps worst setup slack with ideal clocks and no wires, 506 failing endpoints, all in the resume walk of the list engines (see known issues) | 320 MHz on ASAP7 | `make synth` |
 
 ### Layout and netlist checks
 
@@ -104,11 +104,17 @@ delays on every input and output and the WC and BC corners. Units above about 60
 (`ct_cfg`, `ct_decide`, `ct_psfp`, `ct_tx_port` and `ct_classify`) are laid out by their
 parts, and the run for the rest of such a unit places each part as a macro. The receive and
 transmit ports are laid out once, with `PORT` = 0. `make pnr-report` prints one line a run.
-Only one run has been made on this tree:
+Three runs have finished, each on a machine shared with other work:
 
 | run | cells | routed | router DRC | WC setup / hold (ps) | BC setup / hold (ps) | wall time | make target |
 |---|---|---|---|---|---|---|---|
 | `ct_tbl_route` | 10,979 placed (7,208 from synthesis) | all 14,161 nets | 0 | +399 / +40 | +784 / +37 | 1 h 37 min, 10.3 GB | `make pnr-ct_tbl_route` |
+| `ct_time` | 4,487 | all 4,543 nets | 0 | +1,798 / +15 | +2,007 / +32 | 1 h 13 min, 1.9 GB | `make pnr-ct_time` |
+| `ct_rst_sync` | 16 | all 17 nets | 0 | +2,004 / +75 | +2,103 / +34 | under 5 min | `make pnr-ct_rst_sync` |
+
+`ct_buffer` failed detailed placement at the default 40% utilization (21 buffers found no
+site between its 28 RAM macros). A second attempt at 25% was stopped unfinished in global
+placement when the session's time ran out.
 
 `make netlist-x` starts a synthesized netlist from X in Icarus and checks that every control
 output is known after reset, and that it is not without a reset. It passed on the flow
@@ -116,7 +122,9 @@ netlists of eleven units of this tree taken alone (`ct_time`, `ct_gcl_tables`, `
 `ct_stats`, `ct_rx_port`, `ct_queue_mgr`, `ct_cfg`, `ct_tx_port`, `ct_psfp`, `ct_tbl_route`
 and `ct_rst_sync`, whose reset-free run cannot fail because the synchronizer fills with
 ones). `make netlist-test` runs `unicast` on the flattened netlist in Verilator. Neither has
-run on the whole switch, which needs `make synth` of every unit.
+run on the whole switch. On the netlists of `make synth` linked into one design (1.8 million
+cells, a 98 MB netlist), the Icarus compile of `make netlist-x` passed 14 GB of memory and was
+stopped before it could exhaust the machine.
 
 ### Synthesis and timing
 
@@ -201,9 +209,8 @@ Each line gives the issue and its reason.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
 - Coverage is not part of `.ci/run`. The instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim, and `make coverage` was last run on a tree without the queue-head discard and the new cancel and step paths, where 4 of its 68 cover points were never hit (`c_cancel_after_join`, `c_step_armed`, `c_head_discard` and `c_reset_over_forward`, which its own recovery unit case `reset_over_forward` misses).
-- `make pnr` has run for `ct_tbl_route` only, and the runs that place parts as macros have not gone past synthesis. `ct_cfg_port` alone is 69,134 cells, above what one run can route on this machine, and has no submodules to split by. The sizes of `ct_sid_table`, `ct_fdb` and `ct_rcvy` as runs of their own are not measured. Units with many pins and little logic need a low utilization for pin placement (5% for `ct_tbl_route`), which costs router time and memory.
-- The synthesis table above is out of date for some units: a flow synthesis of this tree gave 79,427 cells for `ct_cfg` and 54,704 for `ct_stats`.
-- `make netlist-test` and `make netlist-x` have not run on the whole switch, and the Verilator build of the flattened netlist has never been compiled. The netlist checks use the project's own RAM models, which hold read data between reads, where the platform's model drives X.
+- `make pnr` has run for `ct_tbl_route`, `ct_time` and `ct_rst_sync` only, `ct_buffer` failed detailed placement at 40% utilization and its second attempt did not finish, and the runs that place parts as macros have not gone past synthesis. `ct_cfg_port` alone is 69,134 cells, above what one run can route on this machine, and has no submodules to split by. The sizes of `ct_sid_table`, `ct_fdb` and `ct_rcvy` as runs of their own are not measured. Units with many pins and little logic need a low utilization for pin placement (5% for `ct_tbl_route`), which costs router time and memory.
+- `make netlist-test` and `make netlist-x` have not run on the whole switch: the Icarus compile of the linked netlist needs more than 14 GB, and the Verilator build of the flattened netlist has never been compiled. The netlist checks use the project's own RAM models, which hold read data between reads, where the platform's model drives X.
 - A unit laid out alone budgets 30% of the clock at its inputs and outputs, so a path that is combinational on both sides of a unit boundary is timed only by the linked timing of `make synth`.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). The lower aging bound is tested on seed 1 of the lookup unit testbench only, because its case takes about three million cycles.
 - A learn request can find eight requests ahead of it, seven in the learn queue and one in progress, while the learn latency bound of 8,800 cycles counts seven. The lookup unit testbench saw eight ahead under a learn flood, and its longest latency was 1,968 cycles.
