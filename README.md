@@ -140,39 +140,33 @@ built apart.
 
 | unit | instance | cells | flip-flops | area (um2) | worst setup slack (ps) | worst path, start to end |
 |---|---|---|---|---|---|---|
-| receive ports (8) | `g_rx` | 385,816 | 75,128 | 54,857 | +1,087 | `u_queue_mgr/u_release/u_release_fifo.count_o` to `g_rx[5].u_rx_port/credit_q` |
-| transmit ports (8) | `g_tx` | 504,656 | 44,560 | 62,602 | +930 | `u_time.now_o` to `g_tx[0].u_tx_port/u_gcl/ttc_o` |
-| lookup | `u_classify` | 146,469 | 16,631 | 128,223 | +1,407 | `u_cfg/u_commit/ver_o` to `u_classify/hdr_q` |
-| filters, gates and meters | `u_psfp` | 83,639 | 10,932 | 46,796 | +838 | meter state RAM to `u_psfp/u_meter/c_refill_c_q` |
-| decision pipeline | `u_decide` | 64,743 | 10,888 | 52,207 | +901 | `u_queue_mgr/u_release/u_release_fifo.count_o` to `u_decide/u_rcvy/r2_reset_q` |
-| queue manager | `u_queue_mgr` | 49,334 | 7,188 | 93,764 | +1,178 | `u_cfg/u_commit/ver_o` to `u_queue_mgr/u_release/count_head_q` |
-| configuration | `u_cfg` | 36,339 | 3,979 | 4,626 | +1,516 | input `paddr_i` to `u_cfg/rd_data_q` |
-| counters | `u_stats` | 33,031 | 7,021 | 16,643 | +1,074 | input `paddr_i` to `u_stats/high_q` |
-| cell buffer | `u_buffer` | 10,132 | 1,509 | 102,053 | +1,423 | `g_rx[1].u_rx_port/in_keep_q` to `u_buffer/u_free_list/free_count_o` |
-| gate control list tables | `u_sched_tables` | 9,995 | 1,180 | 12,260 | +1,930 | `u_cfg/ready_o` to `u_sched_tables/rsp_o` |
-| table command routing | `u_tbl_route` | 7,208 | 543 | 852 | +2,248 | `u_cfg/ready_o` to `u_tbl_route/done_req_o` |
-| top level, block time and reset synchronizer | `u_time`, `u_rst_sync`, glue | 4,034 | 512 | 555 | +1,877 | `u_time.sec_q` to `u_time.prev_sec_next_q` |
-| output ports | | | | | +1,214 | |
+| receive ports (8) | `g_rx` | 385,168 | 75,128 | 54,836 | +1,064 | `u_cfg/u_commit/ver_o` to `g_rx[0].u_rx_port/u_ip_fifo/count_o[1]` |
+| transmit ports (8) | `g_tx` | 905,136 | 72,656 | 112,719 | -141 | `u_time.now_o[2]` to `g_tx[0].u_tx_port/u_gcl/u_phase/high_q[31]` |
+| lookup | `u_classify` | 150,568 | 17,084 | 128,668 | +1,260 | `u_cfg/u_commit/ver_o` to `u_classify/hdr_q[162]` |
+| filters, gates and meters | `u_psfp` | 106,635 | 13,947 | 49,912 | +838 | `u_psfp/u_meter/g_state[0].u_state` to `u_psfp/u_meter/c_refill_c_q[45]` |
+| decision pipeline | `u_decide` | 64,029 | 10,893 | 52,123 | +1,099 | `u_queue_mgr/g_next[0].u_next_frame.link_state_q[0]` to `u_decide/u_rcvy/u_cnt_ram` |
+| queue manager | `u_queue_mgr` | 52,254 | 7,264 | 94,021 | +1,111 | `u_cfg/u_commit/ver_o` to `u_queue_mgr/port_cells_q[12]` |
+| configuration | `u_cfg` | 79,427 | 8,475 | 9,973 | +1,399 | `u_time.now_o[2]` to `u_cfg/u_commit/state_q[7]` |
+| counters | `u_stats` | 51,262 | 11,389 | 19,943 | +1,029 | `paddr_i[10]` to `u_stats/rd_data_o[16]` |
+| cell buffer | `u_buffer` | 10,173 | 1,509 | 102,058 | +1,488 | `u_cfg/ready_o` to `u_buffer/u_free_list/list_count_q[9]` |
+| gate control list tables | `u_sched_tables` | 9,995 | 1,180 | 12,260 | +1,826 | `u_cfg/ready_o` to `u_sched_tables/rsp_o[526]` |
+| table command routing | `u_tbl_route` | 7,208 | 543 | 852 | +2,145 | `u_cfg/ready_o` to `u_tbl_route/done_req_o[512]` |
+| top level, block time and reset synchronizer | `u_time`, `u_rst_sync`, glue | 3,844 | 512 | 532 | +1,820 | `u_time.sec_q[1]` to `u_time.prev_sec_next_q[47]` |
+| output ports | | | | | +1,214 | `penable_i` to `pslverr_o` |
 
-The worst path overall runs from a read of the meter state RAM through the refill arithmetic (2,253 ps of
-arrival against a 3,125 ps clock), and the next four endpoints are in the same stage. Paths into the
-transmit ports start at the block time, which the top level drives to 84 loads through one inverter (329 ps)
-because nothing is buffered before placement. Several worst paths cross units, for example from the queue
-manager's release FIFO through the decision pipeline into a receive port's credit counter (2,004 ps), so a
-unit shows less slack here than when it is timed alone.
-
-A run from a clean tree should take about 1 h 40 min with `make -j2 synth` on the shared machine, judged
-from the unit runs, which were made in several invocations. The decision pipeline sets that figure (17
-minutes to read and 71 minutes to synthesize), followed by the lookup unit (32 minutes, most of it in ABC on
-the stream identification table). The largest memory use is 9.3 GB, in the decision pipeline's Yosys run,
-and the timing step needs 5.3 GB for 6 minutes. Any change to a source file reruns every unit, because the
-flow tracks the whole file list.
-
-On the present tree only the transmit port, the filter unit and the lookup unit were synthesized again, each
-timed alone with 30% of the clock as input and output delay. The transmit port (89,066 cells, with the
-shapers) has +264 ps worst setup slack, from the block-time input to the list engine's look-ahead time
-(`u_gcl/ttc_ahead_o`), the filter unit has +838 ps, and the lookup unit has +443 ps on a feed-through from
-`lkp_valid_i` to `lkp_ready_o` and +1,375 ps inside the split forwarding database. The whole design was not linked and timed again on this tree.
+The table is from one `make -j2 synth` of the tree before the exact close, the list check and
+the context discard change, which took 1 h 13 min of wall time on the shared machine. The worst
+setup slack is -141 ps, on 506 endpoints in the resume walk of every transmit port's list engine
+(`u_gcl/u_phase/high_q`): the block time reaches 152 loads through one inverter (585 ps, because
+nothing is buffered before placement), passes the engine's cancel and resume decision that starts the
+walk, and ends in a 40-bit increment. The walk now registers its start, lead and time one cycle
+before use, which this tree carries, but the whole design was not synthesized again after that or
+after the exact close. A generic Yosys synthesis of the transmit port alone (flattened, before technology
+mapping) gave 85,984 cells and 8,851 flip-flops before the exact close and 101,517 cells and 10,656
+flip-flops after it, most of the growth in the per-class stages of the far close, the saved front
+for a cancel, the two entry-0 results and the two extra window slots. The gate control list tables grow
+from 11,936 to 39,529 generic cells with the eight list checks, and their RAM words from 42 to 186 bits,
+which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one.
 
 ## Known issues
 
