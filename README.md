@@ -155,7 +155,7 @@ built apart.
 | output ports | | | | | +1,214 | `penable_i` to `pslverr_o` |
 
 The table is from one `make -j2 synth` of the tree before the exact close, the list check and
-the context discard change, which took 1 h 13 min of wall time on the shared machine. The worst
+the context discard change, which took 1 h 17 min of wall time and at most 7.2 GB on the shared machine. The worst
 setup slack is -141 ps, on 506 endpoints in the resume walk of every transmit port's list engine
 (`u_gcl/u_phase/high_q`): the block time reaches 152 loads through one inverter (585 ps, because
 nothing is buffered before placement), passes the engine's cancel and resume decision that starts the
