@@ -114,7 +114,7 @@ Three runs have finished, each on a machine shared with other work:
 
 `ct_buffer` failed detailed placement at the default 40% utilization (21 buffers found no
 site between its 28 RAM macros). A second attempt at 25% was stopped unfinished in global
-placement when the session's time ran out.
+placement, and a run of `ct_fdb` was stopped in clock tree synthesis, both to free the machine.
 
 `make netlist-x` starts a synthesized netlist from X in Icarus and checks that every control
 output is known after reset, and that it is not without a reset. It passed on the flow
@@ -172,6 +172,12 @@ which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one
 
 Each line gives the issue and its reason.
 
+- After a time step while the list check of a commit runs, no class of the checked port passes the guard band until the check ends (up to about 800 cycles), where the specification gives 5 cycles after the step. The specification and the design disagree here and neither has been changed yet.
+- The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
+- A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
+- The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
+- No top-level test steps the block time while a list check runs, so the hold of a port whose flip waits for its check is tested only in the list engine's unit testbench.
+- The commit that the list check refuses stays armed for up to 800 cycles, so software that polls COMMIT_STATUS right after an ARM sees it armed before it sees the refusal.
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - The top-level shaper tests other than `cbs_credit_replay` bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. `cbs_credit_replay` predicts the start of a frame chosen ahead of its gate's opening to the cycle, and checks a frame chosen inside a window only against the 9 to 16 cycles that the specification gives. It covers one 1G port and one seed.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
