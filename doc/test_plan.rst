@@ -362,7 +362,9 @@ seeds.
    * - tx
      - ``tb_gcl_tables``
      - TBL_GCL reads and writes in both banks, the clear after reset, the sync copy and
-       the written flags
+       the written flags, and the list check at ARM: run values and refusals against a plain
+       forward walk of the segments, lists of 1 and 256 entries, entries past the cycle end,
+       saturation, a CANCEL at four points and READ during a check
    * - tx
      - ``tb_tx_port`` (gates, openings, never_fits, window)
      - every start checked against the gate and the guard band, a frame started exactly
@@ -393,7 +395,8 @@ seeds.
      - reset and ``pready_o``, every register and ``pslverr_o`` rule, the TIME latch,
        interrupts, the table command path, effective times future and past against an
        independent computation, the exact flip cycle, sync after the old version drains,
-       arm error, cancel, locking, time steps
+       arm error, cancel, locking, time steps, the list check handshake, refusals by the
+       list check and by the advance bound with their status bits and interrupt
    * - cfg
      - ``tb_ct_stats``
      - simultaneous events on every counter source against an exact model, the
