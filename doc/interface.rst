@@ -1180,8 +1180,8 @@ which it fits.
 A frame held in an egress context that never fits a window of its class in the list in
 force (see `Longest window`_), for example one chosen before a commit that shortened the
 windows of its class, is discarded from the context. Its first beat never becomes valid, so
-no beat of it leaves on ``tx_e`` or ``tx_p``. Its cells are read and freed, and it
-completes as a sent frame does, except that it is counted as DROP_OVERRUN and in
+no beat of it leaves on ``tx_e`` or ``tx_p``. Its cells are freed without being read,
+apart from the cells the context has already staged, and it completes as a sent frame does, except that it is counted as DROP_OVERRUN and in
 DROP_CLASS\ *c* instead of TX_EXPRESS or TX_PREEMPT, TX_BYTES and TX_CLASS\ *c*. The
 context and its stream are then free for the next frame. A frame whose first beat has
 become valid is always sent.
