@@ -126,6 +126,7 @@ module ct_commit
     unique case (state_q)
       ST_IDLE, ST_WAIT_TABLE: begin
         if (arm_i) begin
+          last_done_d     = 1'b0;
           last_error_d    = 1'b0;
           list_refused_d  = 1'b0;
           adv_refused_d   = 1'b0;
@@ -143,7 +144,6 @@ module ct_commit
             state_d         = ST_IDLE;
           end else if (!late) begin
             effective_d = time_i;
-            last_done_d = 1'b0;
             check_o     = 1'b1;
             state_d     = ST_ARMED;
           end else if (cycle_i == '0) begin
@@ -154,7 +154,6 @@ module ct_commit
             dividend_d  = lead_time_q - time_i;
             remainder_d = '0;
             step_d      = '0;
-            last_done_d = 1'b0;
             check_o     = 1'b1;
             state_d     = ST_DIVIDE;
           end
