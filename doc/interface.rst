@@ -2623,8 +2623,8 @@ waits armed and the same decision is made in the cycle after the command ends, w
 The arm also fails, whatever the effective time, when the admin PORT_HOLD_ADV or
 PORT_REL_ADV of any port is above 640.
 
-Every ARM decision clears COMMIT_STATUS bits 3, 4 and 5 and bits 15:8, and an accepted one
-also clears bit 2. A failed arm leaves the commit not armed and sets COMMIT_STATUS bit 3
+An ARM write that does not end with ``pslverr_o`` clears COMMIT_STATUS bit 2 and every ARM
+decision clears bits 3, 4 and 5 and bits 15:8. A failed arm leaves the commit not armed and sets COMMIT_STATUS bit 3
 and IRQ_STATUS bit 1. A failure for the advances also sets COMMIT_STATUS bit 5, and bits
 15:8 show the ports whose PORT_HOLD_ADV or PORT_REL_ADV is above 640. A failed arm, and an
 effective time taken from COMMIT_TIME, are visible to a read that directly follows the ARM

@@ -423,6 +423,7 @@ class ct_model;
     advance_refused = 0;
     effective_kept  = 0;
     refused_ports   = '0;
+    last_done       = EXP_NO;
     target          = 64'(now) + 64'(COMMIT_LEAD_NS);
     if (advance_refusals() != 0) begin
       fail_arm(advance_refusals());
