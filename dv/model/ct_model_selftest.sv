@@ -145,7 +145,7 @@ module ct_model_selftest;
     wr(REG_COMMIT_CTRL, 1);
   endfunction
 
-  // An advance above 640 ns fails the ARM at once and leaves the done bit of the last commit. A
+  // An advance above 640 ns fails the ARM at once and clears the done bit of the last commit. A
   // short segment or thirteen empty entries in a row are refused by the list check, which may
   // read as armed for 800 cycles and keeps the effective time. Neither flips, and the staged
   // lists are taken by the next commit.
@@ -160,7 +160,7 @@ module ct_model_selftest;
     port_wr(6, REG_PORT_REL_ADV, 640);
     arm_at(64'(now + 2 * COMMIT_LEAD_NS));
     settle();
-    rd(REG_COMMIT_STATUS, 32'h0000_282c);
+    rd(REG_COMMIT_STATUS, 32'h0000_2828);
     rd(REG_STATUS, 32'h0000_0001);
     rd(REG_IRQ_STATUS, 32'h0000_0002);
     wr(REG_IRQ_STATUS, 32'h0000_0002);

@@ -118,16 +118,16 @@ endtask
 
 // Arms a commit that must be refused, for an advance above 640 ns at once, or by the list check
 // within 800 cycles. COMMIT_STATUS must show bit 3, bit 5 or 4 for the reason and the refused
-// ports, and IRQ_STATUS bit 1 must be set. The failed ARM keeps the done bit of the last commit,
-// while the refused one was accepted first and clears it, and keeps its effective time. Nothing
-// reaches the timeline model or the ports.
+// ports, and IRQ_STATUS bit 1 must be set. Either ARM write clears the done bit of the last
+// commit, and the one refused by the list check keeps its effective time. Nothing reaches the
+// timeline model or the ports.
 task automatic sched_arm_refused(input longint time_ns, input port_mask_t ports, input bit advance,
                                  input string what);
   logic [APB_DW-1:0] value;
   logic [APB_DW-1:0] expected;
   logic [APB_DW-1:0] high;
   u_apb.read_ok(REG_COMMIT_STATUS, value);
-  expected = {16'd0, ports, 2'b00, advance, !advance, 1'b1, advance && value[2], 2'b00};
+  expected = {16'd0, ports, 2'b00, advance, !advance, 1'b1, 3'b000};
   u_apb.write_ok(REG_IRQ_STATUS, 32'h2);
   u_apb.write_ok(REG_COMMIT_TIME_LO, 32'(time_ns));
   u_apb.write_ok(REG_COMMIT_TIME_HI, 32'(time_ns >> 32));
