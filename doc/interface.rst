@@ -783,7 +783,7 @@ For a frame with an R-TAG and sequence number ``n``, the difference ``d`` is
    * - ``-H < d < 0``, history bit ``-d`` clear
      - passes and counts ``out_of_order``. History bit ``-d`` is set.
    * - ``0 < d < H``
-     - passes. History bits ``H - d`` to ``H - 1`` that are clear are counted in ``lost``.
+     - passes, and counts ``out_of_order`` if ``d != 1``. History bits ``H - d`` to ``H - 1`` that are clear are counted in ``lost``.
        The history is shifted left by ``d``, bit 0 is set and bits ``H`` and above are
        cleared. RecovSeqNum becomes ``n``.
 
@@ -1520,7 +1520,9 @@ when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). Th
 cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 
 1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
-   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W``. Nothing else changes in that cycle.
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W - d`` while gate ``c`` is open, or ``W``
+   while it is closed, so the advance of the selection cycle is the first part of the
+   window. Nothing else changes in that cycle.
 2. Otherwise, while gate ``c`` is open, the advance is split between the send window and
    idle time: ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds
    count as idle. While gate ``c`` is closed, ``Wr`` is unchanged and ``a = 0``.
