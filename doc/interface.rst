@@ -225,6 +225,10 @@ Each port holds at most 16 frames between their first beat and the end of their 
 and at most 4 frames whose IP lookup has not yet been issued. A frame whose first beat
 finds either limit reached is dropped as DROP_NO_BUFFER.
 
+A port's frames must start no more often than its line rate at PORT_SPEED allows, at least
+the wire time ``W`` of the previous frame (see `Guard band`_) after it, and the beats of
+one frame can come at any rate. Faster traffic can be dropped as DROP_NO_BUFFER.
+
 After ``ready_o`` rises, the beats up to and including the first ``tlast`` beat are
 always treated as the tail of a frame cut by reset. They are discarded and counted once
 in RX_FRAMES and once in DROP_ABORTED. A MAC model must therefore send one throw-away
@@ -270,9 +274,9 @@ and of the frames' first-byte times. It normally advances by about 3.125 ns a cy
 A sample is normal if it is in the same second as the previous one and ahead of it by 0
 to 16 ns, or in the next second and ahead by at most 16 ns across the wrap. Any other
 sample is a time step: a backward change, a forward change of more than 16 ns, and the
-first sample after reset. On a step the block time keeps advancing by the last normal
-advance while the exact value is recomputed over 49 cycles, and then takes the exact
-value of the current sample. A new step during the recomputation restarts it. The first
+first sample after reset. On a step the block time advances by the last normal advance in
+the cycle of the step, and by the advance of each later normal sample while the exact
+value is recomputed over 49 cycles. It then takes the exact value of the current sample. A new step during the recomputation restarts it. The first
 exact value after reset is part of the initialization, so ``ptp_time_i`` must be running
 for ``ready_o`` to rise. A later step does not lower ``ready_o``.
 
@@ -282,7 +286,8 @@ Configuration port
 The configuration port is an APB4 slave with a 16-bit byte address and 32-bit data.
 Every access completes in its access phase (``pready_o`` high when ``psel_i`` and
 ``penable_i`` are high), except while the internal reset is asserted, see `Reset`_.
-Read data and ``pslverr_o`` are valid in the access phase. ``pprot_i`` is ignored and
+Read data and ``pslverr_o`` are valid in the access phase. A read returns the state of its
+setup phase. ``pprot_i`` is ignored and
 ``pstrb_i`` is ignored on reads.
 
 An access ends with ``pslverr_o`` high in these cases, and a write that ends so changes
@@ -292,7 +297,8 @@ nothing:
 * a write has ``pstrb_i`` other than ``4'hF``;
 * a write goes to a read-only register, including every operational copy and every
   counter;
-* a write goes to an admin register while a commit is armed or syncing;
+* a write goes to an admin register, COMMIT_TIME_LO, COMMIT_TIME_HI or COMMIT_CYCLE while
+  a commit is armed or syncing;
 * a write goes to TBL_CMD or TBL_DATA0 to TBL_DATA15 while a table command is busy;
 * a write sets ARM in COMMIT_CTRL while a commit is armed or syncing.
 
@@ -351,7 +357,7 @@ selects IPv4 or IPv6.
        classified
    * - R-TAG
      - EtherType 0xF1C1 after the tags (at byte 12 if untagged), then 2 reserved bytes and
-       the 16-bit sequence number, then the next EtherType
+       the 16-bit sequence number, then the next EtherType, all 8 bytes in the frame
    * - IPv4
      - EtherType 0x0800, version 4, IHL of at least 5 and the 20 fixed header bytes in
        the frame
@@ -436,7 +442,7 @@ Forwarding
 TBL_FDB is keyed by destination MAC and classified VID (independent VLAN learning). A hit
 gives the entry's port set: one port for a learned entry, the port mask of the frame's
 view for a static entry. A static entry that is not valid in the frame's view does not
-hit, and one with an empty mask drops the frame as DROP_NO_DEST. A miss, including a
+hit, and one with an empty mask gives an empty forwarding result. A miss, including a
 group address (broadcast or multicast) without an entry, floods to the member set of the
 classified VID.
 
@@ -500,8 +506,8 @@ The stream checks (DROP_SDU to DROP_SEQ_DISCARD) apply only to frames that have 
 stream. Sequence generation and recovery act after the meter and before the destination
 check, so a frame dropped as DROP_NO_DEST still takes a generated number or updates its
 recovery state. A frame dropped before recovery does not touch the recovery state or its
-counters. A meter result of yellow lets the frame pass with DEI set in every copy that
-carries a VLAN tag.
+counters. A meter result of yellow lets the frame pass with DEI set in the outer tag that
+the VLAN tag edit keeps or writes.
 
 A frame that passes goes to the queue manager with its destination set. Copies refused
 there are counted per egress port (see `Queuing and admission`_).
@@ -705,7 +711,7 @@ follows. All values are exact integers.
    ``mark_red_en`` set sets the flag.
 4. Outcome. A red frame, and a yellow frame when ``drop_yellow`` is set, is dropped and
    counted as DROP_METER_RED. A yellow frame that is not dropped leaves with DEI 1 in
-   every tagged copy. A green frame is not changed.
+   the outer tag that the VLAN tag edit keeps or writes. A green frame is not changed.
 
 The buckets keep their fractions, so no token is lost to rounding. A meter starts with
 full buckets and a clear flag after reset, and after every commit in whose staging its
@@ -820,7 +826,7 @@ The reset timeout and the latent error test are driven by a timer sweep. A tick 
 every cycle in which bit 16 of the block time differs from its value in the previous
 cycle, so the tick period ``T`` is 65,536 ns. At each tick the sweep starts a round that
 visits streams 0 to 1023 in increasing order, one visit per stream. A round ends within
-16 us of its tick. A tick that comes while a round is running starts another round as soon
+5,120 clock cycles of its tick (16 us at 320 MHz). A tick that comes while a round is running starts another round as soon
 as it ends, and further ticks in that time are lost. A time step can therefore add or
 remove one round.
 
@@ -885,7 +891,8 @@ when it takes the request from the queue and writes its result before it takes a
 request, so one (SA, VID) pair never has two entries and a refresh renews the key's own
 entry wherever relocation has moved it.
 
-Aging is enabled by AGE_CTRL bit 0. The age is a 2-bit field kept with the entry in its
+Aging is enabled by AGE_CTRL bit 0. Clearing AGE_CTRL starts no further sweep, and a
+sweep in progress completes. The age is a 2-bit field kept with the entry in its
 slot. A learned entry gets age 3 when it is learned, and again whenever a passing frame
 from a port with learning enabled carries its source address and its refresh is applied.
 Every AGE_PERIOD microseconds of block time, counted from when aging is enabled, an aging
@@ -1104,7 +1111,7 @@ order, each starting where the previous one ended. They form the list's segments
 * entry ``N - 1`` covers ``[S + o(N - 1), S + C)``, so it is cut at the cycle end or
   stretched to it.
 
-An entry whose range is empty, because its interval is 0 or it starts at or after
+An entry below ``N - 1`` whose interval is 0, and any entry that starts at or after
 ``S + C``, forms no segment. The last segment of a nominal cycle therefore ends at
 ``S + C``. A cycle that a commit ends at its effective time ``T`` (see
 `Commit of a list`_) differs from the nominal cycle only at its end. A cut cycle, which
@@ -1195,7 +1202,8 @@ at time ``x``, ``hold_o`` in cycle ``m`` is
 
 ``hold_o`` therefore rises ``A_h`` before a set-and-hold segment and falls ``A_r`` before
 the set-and-release segment that ends it, as long as the hold lasts longer than
-``|A_h - A_r|``. The rule holds exactly for every advance of 0 to 640 ns, whatever the
+``|A_h - A_r|``. ``hold_o`` in cycle ``m`` uses the advances in force in cycle ``m - 2``.
+The rule holds exactly for every advance of 0 to 640 ns, whatever the
 number of segments between ``t`` and the advanced time. A commit with a larger admin
 PORT_HOLD_ADV or PORT_REL_ADV on any port is refused (see `Commit`_). The hold request
 does not stop ``tx_p`` in the block, and the MAC merge sublayer acts on it.
@@ -1287,8 +1295,9 @@ is walked on the first cycle whose first segment the engine builds after the fli
 comes after the resume that follows the flip (see `Commit of a list`_).
 
 A frame that never fits, at the head of its queue or in an egress context, is discarded
-within 2 us of the latest of these times: the end of the walk, the effective time, and the
-frame becoming the head of its queue. Discards at the head and from a context are
+within 2 us of the latest of these times: the end of the walk, the effective time, the
+frame becoming the head of its queue and, for a frame in an egress context, the end of the
+frame ahead of it on its stream. Discards at the head and from a context are
 described in `Queuing and admission`_ and `Gates and hold at the port`_.
 
 Commit of a list
@@ -1389,8 +1398,8 @@ Time steps
 
 A time step (see `Time`_) does not restart a list. The port holds the state it shows for a
 fixed time and then resumes the list in its own phase, at the entry in force at the new
-time. Let ``Ts`` be the block time of the first cycle with the stepped time and
-``R = Ts + 4,096`` ns the resume time. For a port whose running list has length 1 or more
+time. Let ``Ts`` be the block time of the first cycle whose block time takes the exact value
+after the step (see `Time`_), and ``R = Ts + 4,096`` ns the resume time. For a port whose running list has length 1 or more
 and cycle time 1 or more, with start ``P`` and cycle time ``C``:
 
 * From ``Ts`` until ``R``, the port shows the held state. Its gate states are those of the
@@ -1852,7 +1861,8 @@ bit 31 set. A TBL_CMD write with bit 31 clear only stores the fields. The busy f
 (TBL_STATUS bit 0, STATUS bit 3, TBL_CMD bit 31) is set from the next cycle until the
 command ends. Then TBL_STATUS holds the status and the result index, and IRQ_STATUS bit 3
 is set, whatever the status. For READ and LOOKUP the response entry replaces TBL_DATA, with
-TBL_DATA15 bit 31 set if the entry is valid in the view read. Other operations leave
+TBL_DATA15 bit 31 set if the entry is valid in the view read. It is always set for the
+direct-indexed tables. Other operations leave
 TBL_DATA as written. Only one command is outstanding. Writes go to the admin view. The
 view bit selects the view for READ and LOOKUP.
 
@@ -2091,12 +2101,14 @@ views and its port mask has one bit. A static entry has a port mask per view.
   operational mask until the next commit. TST_FULL if relocation finds no room, since a
   learned entry is moved but never evicted.
 * DELETE (data ``mac``, ``vid``): removes a learned entry at once, or clears the admin
-  view of a static entry. TST_NOT_FOUND if there is no entry.
+  view of a static entry. TST_NOT_FOUND if there is no learned entry and no static entry
+  valid in the admin view.
 * LOOKUP (data ``mac``, ``vid``): returns the slot and the entry in the selected view.
 * READ (index = slot): returns the slot's entry in the selected view. TST_BAD_INDEX above
   8191.
 * FLUSH (data ``ports``): removes every learned entry whose port is in ``ports``, or
-  every learned entry when ``ports`` is zero. Static entries stay.
+  every learned entry when ``ports`` is zero. Static entries stay. A FLUSH ends when its
+  sweep ends.
 
 A new key, learned or inserted, takes the lowest-numbered way whose candidate slot is
 free. When all four hold other keys, the engine makes room by relocation. It picks one
@@ -2771,7 +2783,8 @@ index 1 returns bits 31:0 of RX_BYTES and latches bits 63:32 of the same cycle's
 which index 20 returns until the next read of index 1 on that port. Index 18 and index 21
 work the same way for TX_BYTES. The latches are 0 after reset, and a read of a high word
 changes nothing. Events in
-the same cycle are all counted. RX_BYTES adds at most 4,095 per frame. A reset clears
+the same cycle are all counted. RX_BYTES adds the frame's length, or 4,095 for a longer
+frame. A reset clears
 every counter, and counters read during the initialization sweep return their current
 counts. These invariants hold once the block is idle, before any
 counter wraps:

@@ -6,7 +6,9 @@ domain. Frames are stored once in a shared buffer of 4,096 cells of 64 bytes whi
 decision pipeline classify, filter, meter and recover them, and they leave through a per-port scheduler with a
 gate control list and separate express and preemptable streams. Every table and traffic register is staged in
 an admin view and switched to the operational view at one programmed PTP time. The target is 320 MHz on
-ASAP7.
+ASAP7. Every RAM sits behind one of two wrappers, `ct_ram_sp` and `ct_ram_1r1w`. Read data is valid in the
+cycle after the read (`ct_ram_1r1w` holds it until the next read), a read and a write of one address in one
+cycle of `ct_ram_1r1w` return the old word, and no contents are reset.
 
 ```
             rx port 0..7                       shared                               tx port 0..7
