@@ -26,6 +26,7 @@ module ct_qm_release_formal
 
   localparam int unsigned CELLS = 8;
   localparam logic [NUM_CTX-1:0] ACTIVE = NUM_CTX'(16'h0013);
+  localparam int unsigned FREE_BOUND = 24;
 
   logic [NUM_CTX-1:0] done_ready;
   logic discard_ready;
@@ -75,6 +76,7 @@ module ct_qm_release_formal
   logic [3:0] offered;
   logic taken;
   logic freed;
+  logic [7:0] wait_q;
 
   always_comb begin
     offered = '0;
@@ -98,6 +100,7 @@ module ct_qm_release_formal
       live_q    <= 1'b0;
       dropped_q <= 1'b0;
       copies_q  <= '0;
+      wait_q    <= '0;
     end else begin
       if ((count_wr_i && (count_head_i == watch_q)) || (drop_i && (drop_req_i.head == watch_q))) begin
         live_q    <= 1'b1;
@@ -108,6 +111,11 @@ module ct_qm_release_formal
           live_q <= 1'b0;
         end
         copies_q <= copies_q - 4'(taken);
+      end
+      if (live_q && (copies_q == '0) && !freed) begin
+        wait_q <= wait_q + 8'(free_ready_i);
+      end else begin
+        wait_q <= '0;
       end
     end
   end
@@ -180,6 +188,11 @@ module ct_qm_release_formal
         assert (live_q && (copies_q == '0));
       end
 
+      // and within FREE_BOUND ready cycles of its last copy
+      assert (wait_q < 8'(FREE_BOUND));
+      if (!(live_q && (copies_q == '0))) begin
+        assert (wait_q == '0);
+      end
     end
   end
 
@@ -267,6 +280,84 @@ module ct_qm_release_formal
         assert (32'(u_dut.count_head_q) < CELLS);
       end
       assert (done_in_range);
+    end
+  end
+
+  // An upper bound on the ready cycles still needed to free the watched frame, which falls in
+  // every ready cycle and never rises. Each chain ahead in its queue costs two ready cycles
+  // (itself and a chain of the other queue), and each completion ahead of its last one costs
+  // up to three cycles (a count write, the read and the write back).
+  logic done_first;
+  logic done_second;
+  logic watch_update;
+  logic drop_first;
+  logic release_first;
+  logic [1:0] release_index;
+  logic drop_index;
+  logic [2:0] head_cost;
+  logic [3:0] done_cost;
+  logic [3:0] ahead;
+  logic [5:0] rank;
+
+  always_comb begin
+    done_first = (u_dut.u_done_fifo.count_q != '0)
+        && (u_dut.u_done_fifo.mem_q[u_dut.u_done_fifo.rd_ptr_q].head == watch_q);
+    done_second = (32'(u_dut.u_done_fifo.count_q) == 2)
+        && (u_dut.u_done_fifo.mem_q[1'(u_dut.u_done_fifo.rd_ptr_q + 1'b1)].head == watch_q);
+    watch_update = u_dut.update_q && (u_dut.update_done_q.head == watch_q);
+
+    drop_first = u_dut.stall_q ? u_dut.stall_pick_q : (u_dut.drop_turn_q || u_dut.release_empty);
+    release_first = u_dut.stall_q ? !u_dut.stall_pick_q : !u_dut.drop_turn_q;
+
+    release_index = '0;
+    for (int entry = 0; entry < 4; entry++) begin
+      if ((entry < 32'(u_dut.u_release_fifo.count_q))
+          && (u_dut.u_release_fifo.mem_q[2'(u_dut.u_release_fifo.rd_ptr_q + 2'(entry))].head == watch_q)) begin
+        release_index = 2'(entry);
+      end
+    end
+    drop_index = 1'b0;
+    if ((32'(u_dut.u_drop_fifo.count_q) == 2)
+        && (u_dut.u_drop_fifo.mem_q[1'(u_dut.u_drop_fifo.rd_ptr_q + 1'b1)].head == watch_q)) begin
+      drop_index = 1'b1;
+    end
+
+    // a count write can slip in after a write back or while the release queue is full
+    if (u_dut.count_wr_q || u_dut.update_q || u_dut.release_full) begin
+      head_cost = 3'd3;
+    end else begin
+      head_cost = 3'd2;
+    end
+    done_cost = '0;
+    if (u_dut.update_q && (watch_update || done_first || done_second)) begin
+      done_cost = done_cost + 1'b1;
+    end
+    if (done_first || done_second) begin
+      done_cost = done_cost + 4'(head_cost);
+    end
+    if (done_second) begin
+      done_cost = done_cost + 4'd3;
+    end
+    ahead = 4'(u_dut.u_release_fifo.count_q);
+    if (u_dut.update_q && (done_first || done_second)) begin
+      ahead = ahead + 1'b1;
+    end
+    if (done_second && !done_first) begin
+      ahead = ahead + 1'b1;
+    end
+
+    if (dropped_q) begin
+      rank = 6'(release_first) + 6'(2 * drop_index) + 1'b1;
+    end else if (in_release != '0) begin
+      rank = 6'(drop_first) + 6'(2 * release_index) + 1'b1;
+    end else begin
+      rank = 6'(done_cost) + 6'(drop_first) + 6'(2 * ahead) + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && live_q && (copies_q == '0)) begin
+      assert (8'(wait_q) + 8'(rank) < 8'(FREE_BOUND));
     end
   end
 
