@@ -17,7 +17,7 @@ verilator "${coverage_flags[@]}" --binary --timing --assert -Wno-fatal -Wno-lint
   rtl/ct_pkg.sv rtl/ct_ram_sp.sv rtl/ct_fifo.sv rtl/ct_rr_arb.sv \
   rtl/ct_buf_free_list.sv rtl/ct_buffer.sv \
   rtl/ct_qm_next_frame.sv rtl/ct_qm_release.sv rtl/ct_queue_mgr.sv \
-  "$here/ct_buf_tb.sv" > "$build/compile.log" 2>&1 || {
+  "$here/ct_qm_release_bound.sv" "$here/ct_buf_tb.sv" > "$build/compile.log" 2>&1 || {
   tail -n 40 "$build/compile.log"
   echo "BUILD FAILED"
   exit 2
