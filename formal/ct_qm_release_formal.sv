@@ -26,7 +26,7 @@ module ct_qm_release_formal
 
   localparam int unsigned CELLS = 8;
   localparam logic [NUM_CTX-1:0] ACTIVE = NUM_CTX'(16'h0013);
-  localparam int unsigned FREE_BOUND = 24;
+  localparam int unsigned FREE_BOUND = 19;
 
   logic [NUM_CTX-1:0] done_ready;
   logic discard_ready;

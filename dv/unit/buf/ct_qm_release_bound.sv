@@ -27,7 +27,7 @@ module ct_qm_release_bound
     input logic      free_ready_i
 );
 
-  localparam int unsigned FREE_BOUND = 24;
+  localparam int unsigned FREE_BOUND = 19;
 
   typedef struct {
     cell_t       head;
