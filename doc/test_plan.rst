@@ -426,6 +426,10 @@ Invariants
    * - every cell is freed exactly once
      - the cell monitor of the top-level testbench, the model of ``ct_buf_tb``, and a
        simulation-only shadow of the free list in the buffer
+   * - a frame is freed within 19 ready cycles of the free side after its last copy
+       completes or its drop
+     - the release proof of ``make formal`` at 8 cells, and ``a_free_bound``, which is
+       bound into the release unit of ``ct_buf_tb``
    * - frames in equal frames out plus drops counted by reason
      - the counter check at the end of every top-level traffic test (RX_FRAMES against
        RX_PASSED plus drops, TX_ENQUEUED against TX_EXPRESS plus TX_PREEMPT, and every

@@ -355,6 +355,7 @@ module ct_qm_release_formal
     end
   end
 
+  // cycles waited and still to wait
   always_comb begin
     if (rst_ni && live_q && (copies_q == '0)) begin
       assert (8'(wait_q) + 8'(rank) < 8'(FREE_BOUND));

@@ -85,7 +85,7 @@ tree, the line says so.
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
 | line and branch coverage of `rtl/` | 98.6% of lines and 95.9% of branches (2,375 counted lines), every file at least 93% of lines and 84% of branches, from all unit testbenches and 45 of the top-level runs, on the tree before the queue-head discard and the new cancel and step paths; 4 of 68 cover points not hit | 90% of lines and of branches, every cover point hit | `make test COVERAGE=1` and `make coverage` |
-| formal proofs | all six pass in 11 s of wall time with two at a time: recovery step (vector and match, history 32, rollover, reset timeout and latent error; k-induction, 3 s), commit engine (effective time, flip once, none after a cancel, at an 8-bit block time; k-induction, 3 s), release of multicast copies and discarded heads at 8 cells (k-induction, 4 s), the shared FIFO (pdr, 3 s), the round-robin arbiter's grant bound (pdr, 1 s), and the free list at 8 cells (bounded to 10 cycles, 8 s) | every proof passes, a bounded one states its depth | `make formal` |
+| formal proofs | all six pass in 43 s of wall time with two at a time, on a machine shared at a load average of about 18: recovery step (vector and match, history 32, rollover, reset timeout and latent error; k-induction, 11 s), commit engine (effective time, flip once, none after a cancel, at an 8-bit block time; k-induction, 13 s), release of multicast copies and discarded heads at 8 cells, each frame freed once and within 19 ready cycles of its last copy (k-induction, 12 s), the shared FIFO (pdr, 9 s), the round-robin arbiter's grant bound (pdr, 3 s), and the free list at 8 cells (bounded to 10 cycles, 32 s) | every proof passes, a bounded one states its depth | `make formal` |
 | Murphi model checks of sequence recovery | all eight checks pass (the protocol and pipeline models and six planted counterexamples); the protocol model took 166 s (3,974,360 states) and the pipeline model 251 s (946,269 states), side by side on an otherwise idle machine, 256 s of wall time in all | each model under five minutes | `make model` |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
 | forwarding database learning | the first refused learn of random addresses came between 7,380 and 7,426 entries (90.0% to 90.6%, three seeds, lookups at full rate) | at least 6,964 entries (85%) | `make test` (lookup unit testbench) |
@@ -208,7 +208,7 @@ Each line gives the issue and its reason.
 - Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), cannot be killed by a test, because every gate of a group has its cycle time loaded before the walk reads it. It is proved equivalent instead, by a SymbiYosys miter of the module against the row's copy in which every other register agrees and `cycle_q` may differ only while its gate waits for its load (`dv/mutants/resume_cycle_equiv.sv`). eqy left the module undecided, because its induction cannot carry that relation and a walk can take about a thousand cycles. A change to the resume's states or load order can leave the proof undecided, and then `make mutants` fails until the relation is updated. Rows 9 and 10 remain waived. The same kind of proof of the scheduler, which contains the credit-based shapers, was still undecided after 5 to 16 minutes with each of five engines (k-induction with bitwuzla, yices and boolector, abc pdr, and abc scorr before pdr), and row 9 also needs the frame-end contract that `a_order_no_underflow` checks as an assumption.
 - `.ci/run` misses its 15-minute aim, and its last run on a clean clone with an empty HOME did not pass. On the tree just before the last test-only change it took 1,644 s to the end of `make formal` on a machine shared with other work, with lint, elaboration and formal clean, 7 of 8 unit checks and 73 of 75 top-level runs passing: the model self-test and `gcl_hold_short_segments` (seeds 1 and 2) still expected the done bit of COMMIT_STATUS to survive a refused ARM. Their expectation now follows the specification (an accepted ARM write clears it), the model self-test passes, and the two runs were started again on the final tree. The planted faults of that run were still running when this tree was committed.
 - The whole-design synthesis of `make synth` was run on the tree before the exact close, the list check and the context discard change, so those are timed only where the sections above say so. It failed setup by 141 ps on 506 endpoints, all in the resume walk of the list engine (`u_gcl/u_phase/high_q`), from the block time through the cancel decision into a 40-bit increment. The walk's start is now registered, which this tree carries, but the whole design was not synthesized again.
-- `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
+- `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The release is proved with one-cell frames and completions from three contexts, and at full size its free bound is only asserted in simulation (`a_free_bound` in the buffer unit testbench). The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
 - Coverage is not part of `.ci/run`. The instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim, and `make coverage` was last run on a tree without the queue-head discard and the new cancel and step paths, where 4 of its 68 cover points were never hit (`c_cancel_after_join`, `c_step_armed`, `c_head_discard` and `c_reset_over_forward`, which its own recovery unit case `reset_over_forward` misses).
 - `make pnr` has run for `ct_tbl_route`, `ct_time` and `ct_rst_sync` only, `ct_buffer` failed detailed placement at 40% utilization and its second attempt did not finish, and the runs that place parts as macros have not gone past synthesis. `ct_cfg_port` alone is 69,134 cells, above what one run can route on this machine, and has no submodules to split by. The sizes of `ct_sid_table`, `ct_fdb` and `ct_rcvy` as runs of their own are not measured. Units with many pins and little logic need a low utilization for pin placement (5% for `ct_tbl_route`), which costs router time and memory.
