@@ -9,7 +9,6 @@ same source point is counted once over all builds and instances.
 """
 
 import argparse
-import fnmatch
 import re
 import subprocess
 import sys
@@ -22,25 +21,57 @@ LIMIT = 90.0
 NOT_BRANCH = {"block"}
 
 
+def normal(text):
+    return " ".join(text.split())
+
+
+def indent(text):
+    return len(text) - len(text.lstrip())
+
+
+def resolve(source, text, extra):
+    found = [index for index, line in enumerate(source) if normal(line) == normal(text)]
+    if len(found) != 1:
+        return f"'{normal(text)}' is on {len(found)} lines, not exactly one"
+    first = found[0]
+    if not extra or re.fullmatch(r"\+\d+", extra):
+        last = first + int(extra or "0")
+        return (first, last) if last < len(source) else f"the file ends within '{text}' {extra}"
+
+    # the second text must be the next line at the anchor's own indentation after the end of
+    # its block, so the next arm of the same case, to avoid sliding to a like line further down
+    # when the arm is removed
+    level = indent(source[first])
+    for index in range(first + 1, len(source)):
+        line = source[index]
+        if line.strip() and indent(line) <= level and normal(line) != "end":
+            if indent(line) == level and normal(line) == normal(extra):
+                return (index, index)
+            break
+    return f"'{normal(extra)}' is not the next line at the level of '{normal(text)}'"
+
+
 def read_exclusions(path):
     rules = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
+        if not raw.strip() or raw.startswith("#"):
             continue
-        fields = line.split(None, 2)
-        if len(fields) < 3:
-            sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
-        name, lines, reason = fields
-        if lines == "all":
-            first, last = 0, 1 << 30
-        else:
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
-            if not match:
-                sys.exit(f"{path}:{number}: bad line range {lines}")
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-        rules.append({"file": name, "first": first, "last": last, "reason": reason, "used": 0})
+        fields = [field.strip() for field in raw.split(" | ")]
+        where = f"FAIL coverage: {path.name}:{number}:"
+        if len(fields) not in (3, 4):
+            sys.exit(f"{where} a row is a file, a line text, an optional count or second text, "
+                     f"and a reason, separated by ' | '")
+        name = fields[0]
+        if not (ROOT / name).is_file():
+            sys.exit(f"{where} no file {name}")
+        lines = None
+        if fields[1] != "*":
+            extra = fields[2] if len(fields) == 4 else ""
+            span = resolve((ROOT / name).read_text().splitlines(), fields[1], extra)
+            if isinstance(span, str):
+                sys.exit(f"{where} {span} in {name}, so the exclusion no longer fits the code")
+            lines = range(span[0] + 1, span[1] + 2)
+        rules.append({"file": name, "lines": lines, "row": f"{path.name}:{number}", "used": 0})
     return rules
 
 
@@ -78,6 +109,7 @@ def main():
     parser.add_argument("--limit", type=float, default=LIMIT)
     args = parser.parse_args()
 
+    rules = read_exclusions(Path(args.exclusions))
     build = Path(args.build)
     out = build / "coverage"
     out.mkdir(parents=True, exist_ok=True)
@@ -98,11 +130,9 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"), "--annotate-min", "1",
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
 
-    rules = read_exclusions(Path(args.exclusions))
-
     def excluded(name, line):
         for rule in rules:
-            if fnmatch.fnmatch(name, rule["file"]) and rule["first"] <= line <= rule["last"]:
+            if name == rule["file"] and (rule["lines"] is None or line in rule["lines"]):
                 rule["used"] += 1
                 return True
         return False
@@ -206,11 +236,11 @@ def main():
         if not entry["count"]:
             never.append(name)
 
-    for rule in rules:
-        if not rule["used"] and "*" not in rule["file"] and rule["first"] > 0:
-            print(f"exclusion matches no point: {rule['file']} {rule['first']}-{rule['last']}")
-
     status = 0
+    for rule in rules:
+        if rule["lines"] is not None and not rule["used"]:
+            print(f"FAIL coverage: {rule['row']}: the exclusion matches no point of {rule['file']}")
+            status = 1
     print()
     print(f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%, limit {args.limit:.0f}%")
     print(f"cover points: {len(covers) - len(never)} of {len(covers)} hit")
