@@ -469,9 +469,12 @@ file and every cover point with its count. It fails when lines or branches of th
 fall below 90%, or when a cover point is never hit. The merged data, an LCOV file, the annotated
 sources and the list of lines missed are written to ``build/coverage``.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one file and line range a row with its
-reason. Only code that cannot be reached in any simulation, or that belongs to a build CI does
-not simulate, is excluded.
+Exclusions are listed in ``dv/coverage/exclusions.txt`` with their reasons. A row names its
+line by the text of the line rather than its number, so the row follows the code when lines
+move. The text must be found on exactly one line of the file, and a default arm whose text
+repeats is named by the arm above it. A row that finds no line, more than one line, or no
+coverage point fails ``make coverage``. Only code that cannot be reached in any simulation, or
+that belongs to a build CI does not simulate, is excluded.
 
 Cover points
 ~~~~~~~~~~~~
