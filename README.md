@@ -84,7 +84,7 @@ tree, the line says so.
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
-| line and branch coverage of `rtl/` | 98.6% of lines and 95.9% of branches (2,375 counted lines), every file at least 93% of lines and 84% of branches, from all unit testbenches and 45 of the top-level runs, on the tree before the queue-head discard and the new cancel and step paths; 4 of 68 cover points not hit | 90% of lines and of branches, every cover point hit | `make test COVERAGE=1` and `make coverage` |
+| line and branch coverage of `rtl/` | 98.8% of lines (2,768 of 2,803) and 96.3% of branches (551 of 572), from all seven unit testbenches and all 75 top-level runs of `dv/tests/tests.list` on the RTL of commit 517c074. No file is below 91% of lines. Five files are below 90% of branches: `ct_cfg_port` (84.1%), `ct_gcl_window` (86.7%), `ct_rcvy` (88.2%), `ct_gcl_check` (88.9%) and `ct_gcl_far` (88.9%). 85 of 87 cover points are hit, so `make coverage` fails (see known issues) | 90% of lines and of branches, every cover point hit | `make test COVERAGE=1` and `make coverage` |
 | formal proofs | all six pass in 11 s of wall time with two at a time: recovery step (vector and match, history 32, rollover, reset timeout and latent error; k-induction, 3 s), commit engine (effective time, flip once, none after a cancel, at an 8-bit block time; k-induction, 3 s), release of multicast copies and discarded heads at 8 cells (k-induction, 4 s), the shared FIFO (pdr, 3 s), the round-robin arbiter's grant bound (pdr, 1 s), and the free list at 8 cells (bounded to 10 cycles, 8 s) | every proof passes, a bounded one states its depth | `make formal` |
 | Murphi model checks of sequence recovery | all eight checks pass (the protocol and pipeline models and six planted counterexamples); the protocol model took 166 s (3,974,360 states) and the pipeline model 251 s (946,269 states), side by side on an otherwise idle machine, 256 s of wall time in all | each model under five minutes | `make model` |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
@@ -210,7 +210,7 @@ Each line gives the issue and its reason.
 - The whole-design synthesis of `make synth` was run on the tree before the exact close, the list check and the context discard change, so those are timed only where the sections above say so. It failed setup by 141 ps on 506 endpoints, all in the resume walk of the list engine (`u_gcl/u_phase/high_q`), from the block time through the cancel decision into a 40-bit increment. The walk's start is now registered, which this tree carries, but the whole design was not synthesized again.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
-- Coverage is not part of `.ci/run`. The instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim, and `make coverage` was last run on a tree without the queue-head discard and the new cancel and step paths, where 4 of its 68 cover points were never hit (`c_cancel_after_join`, `c_step_armed`, `c_head_discard` and `c_reset_over_forward`, which its own recovery unit case `reset_over_forward` misses).
+- `make coverage` fails because two cover points are never hit: `c_far_after_cancel` of the list engine and `c_reset_over_forward` of sequence recovery, which the recovery unit case `reset_over_forward` is meant to hit. Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, so the register reads of `class_read` and `sched_read` in `ct_cfg_port` (11 lines and 11 branches) and the first two arms of `run_before` in `ct_gcl_check` (4 lines and 2 branches) are counted as missed even when they run. For the same reason the data cannot show whether the excluded default arms of `class_read` and `sched_read` are ever reached. Coverage is not part of `.ci/run`, because the instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim.
 - `make pnr` has run for `ct_tbl_route`, `ct_time` and `ct_rst_sync` only, `ct_buffer` failed detailed placement at 40% utilization and its second attempt did not finish, and the runs that place parts as macros have not gone past synthesis. `ct_cfg_port` alone is 69,134 cells, above what one run can route on this machine, and has no submodules to split by. The sizes of `ct_sid_table`, `ct_fdb` and `ct_rcvy` as runs of their own are not measured. Units with many pins and little logic need a low utilization for pin placement (5% for `ct_tbl_route`), which costs router time and memory.
 - `make netlist-test` and `make netlist-x` have not run on the whole switch: the Icarus compile of the linked netlist needs more than 14 GB, and the Verilator build of the flattened netlist has never been compiled. The netlist checks use the project's own RAM models, which hold read data between reads, where the platform's model drives X.
 - A unit laid out alone budgets 30% of the clock at its inputs and outputs, so a path that is combinational on both sides of a unit boundary is timed only by the linked timing of `make synth`.
