@@ -38,9 +38,8 @@ def resolve(source, text, extra):
         last = first + int(extra or "0")
         return (first, last) if last < len(source) else f"the file ends within '{text}' {extra}"
 
-    # the second text must be the next line at the anchor's own indentation after the end of
-    # its block, so the next arm of the same case, to avoid sliding to a like line further down
-    # when the arm is removed
+    # take only the next arm of the same case, so that a removed arm fails the row instead of
+    # sliding to a like line further down
     level = indent(source[first])
     for index in range(first + 1, len(source)):
         line = source[index]
