@@ -57,7 +57,7 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, Verible format check, and Verilator `-Wall` on the top-level testbench |
 | `make elab` | slang unassigned-variable check over the whole design, then Yosys `check -assert` (loops, multiple drivers) and a latch search on every unit of `ct_switch` as its own top and on the top with the units as blackboxes, side by side (`lint/elab.ys` says what is checked where) |
 | `make test` | unit testbenches, the reference model's self-tests with scapy pcaps decoded by tshark, and the top-level tests of `dv/tests/tests.list` |
-| `make coverage` | merges the coverage data that `make test COVERAGE=1` leaves (line, branch and the cover points of `doc/test_plan.rst`), prints a table per file of `rtl/` and every cover point with its count, and fails below 90% of lines or branches or on a cover point never hit; exclusions and their reasons are in `dv/coverage/exclusions.txt` (outside CI for now) |
+| `make coverage` | merges the coverage data that `make test COVERAGE=1` leaves (line, branch and every `CT_COVER` point of `rtl/`), prints a table per file of `rtl/` and every cover point with its count, and fails below 90% of lines or branches or on a cover point never hit; exclusions and their reasons are in `dv/coverage/exclusions.txt` (outside CI for now) |
 | `make formal` | SymbiYosys proofs of `formal/*.sby`, two at a time, one line per proof with its engine, depth and result; an undecided or failed proof fails the target |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies of the tree) against their catching tests; the decision pipeline fault (row 18) builds the top-level testbench in its copy and starts first. A row listed in `dv/mutants/equivalent.tsv` is instead proved equivalent to the unchanged tree by its command there, and an undecided proof fails the target like a surviving fault |
 | `make target-load` | the full-load target at 20,000 frames per port, on a build of its own at `-O2` (outside per-landing CI) |
