@@ -176,7 +176,9 @@ module ct_gcl_engine
   logic eff_counted;
   logic eff_known;
   logic eff_valid;
-  logic blind_q;
+  logic eff_stale_q;
+  logic eff_stale;
+  logic blind;
   logic capture;
   rem_t eff_from_cycle;
 
@@ -264,12 +266,17 @@ module ct_gcl_engine
   assign eff_valid = eff_known && !commit_cancel_i;
 
   // A step leaves the effective time unknown for a few cycles, and it can fall inside the
-  // hold. No close time is given until it is known again.
+  // hold. No close time is given until it is known again, but only once the port's list check
+  // has ended, because a commit under check is not yet pending for the guard band.
+  assign eff_stale = commit_pending_i && written_i
+      && (time_step_i || (eff_stale_q && !eff_counted));
+  assign blind = eff_stale_q && !check_busy_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blind_q <= 1'b0;
+      eff_stale_q <= 1'b0;
     end else begin
-      blind_q <= commit_pending_i && written_i && (time_step_i || (blind_q && !eff_known));
+      eff_stale_q <= eff_stale;
     end
   end
 
@@ -880,7 +887,7 @@ module ct_gcl_engine
       .slots_i     (slot_q),
       .first_i     (first_now),
       .freeze_i    (phase_start),
-      .blind_i     (blind_q),
+      .blind_i     (blind),
       .far_valid_i (far_valid),
       .far_i       (far),
       .hold_adv_i  (oper_cfg.hold_adv),
@@ -930,4 +937,6 @@ module ct_gcl_engine
   `CT_COVER(c_cancel_before_join, commit_cancel_i && written_i && !joined_q)
   `CT_COVER(c_cancel_after_join, commit_cancel_i && written_i && joined_q)
   `CT_COVER(c_step_armed, time_step_i && commit_pending_i && written_i)
+  `CT_COVER(c_step_in_check, time_step_i && commit_pending_i && written_i && check_busy_i)
+  `CT_COVER(c_check_ends_stale, blind && $past(check_busy_i))
 endmodule
