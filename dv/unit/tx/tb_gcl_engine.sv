@@ -20,6 +20,13 @@ module tb_gcl_engine;
   // an edge of hold_o at an effective time inside the hold, advanced to before the engine has
   // joined the new list, can come this late after the step
   localparam int unsigned STEP_HOLD_LATE_CYCLES = 16;
+  // After a step the close of the held state is given from the sixth cycle on. The walk of the
+  // resume divides over 64 cycles, so for the span after that the window holds only the held
+  // segment and its close is exactly the resume time.
+  localparam int unsigned STEP_BLIND_CYCLES = 5;
+  localparam int unsigned STEP_EXACT_CYCLES = 32;
+  // closes can come early while the engine computes the open runs after an event
+  localparam int unsigned EVENT_EARLY_CYCLES = 16;
 
   typedef struct {
     gcl_entry_t entries[GCL_DEPTH];
@@ -132,6 +139,14 @@ module tb_gcl_engine;
   int tolerated = 0;
   int cancels_in_hold = 0;
   int second_steps = 0;
+  // cycles in which closes are capped at the end of a held state and never taken early
+  longint exact_from = -1;
+  longint exact_until = -1;
+  longint exact_close = 0;
+  int exact_checks = 0;
+  int steps_in_check = 0;
+  int steps_at_check_end = 0;
+  int refusals = 0;
   // lists of short segments with long runs, how far ahead their commits are made, and
   // the classes whose run goes on through an effective time
   bit run_lists = 1'b0;
@@ -365,6 +380,10 @@ module tb_gcl_engine;
     end
   endtask
 
+  function automatic bit exact_now();
+    return cycle >= exact_from && cycle <= exact_until;
+  endfunction
+
   // The look-ahead view of edge j + 1 shows the gates at now(j - 1) + lead. Its closes are
   // measured from the latest of now(j - 1) + lead - 4, 1 ns before a gate that opens inside
   // the lead, and now(j - 1) plus the busy time of the class's stream. Checked while the
@@ -379,8 +398,8 @@ module tb_gcl_engine;
       return;
     end
     ahead_checks++;
-    if (gate_ahead !== timeline[ahead].gates &&
-        !(cycle <= early_until && (gate_ahead & ~timeline[ahead].gates) == '0)) begin
+    if (gate_ahead !== timeline[ahead].gates && (exact_now() ||
+        !(cycle <= early_until && (gate_ahead & ~timeline[ahead].gates) == '0))) begin
       fail($sformatf("look-ahead gates %b, expected %b", gate_ahead, timeline[ahead].gates));
     end
     for (int tc = 0; tc < NUM_TC; tc++) begin
@@ -398,12 +417,15 @@ module tb_gcl_engine;
           base_ns = now_hist[2] + longint'(busy_hist[1][tc_preempt[tc]]);
         end
         close = close_of(ahead, tc);
+        if (exact_now() && close > exact_close) begin
+          close = exact_close;
+        end
         if (close > now_hist[2] + RUN_MAX) begin
           close = now_hist[2] + RUN_MAX;
         end
         expected = clamp_ttc(close - base_ns);
       end
-      if (cycle <= early_until && longint'(ttc_ahead[tc]) <= expected) begin
+      if (!exact_now() && cycle <= early_until && longint'(ttc_ahead[tc]) <= expected) begin
         expected = longint'(ttc_ahead[tc]);
       end
       if (longint'(ttc_ahead[tc]) != expected) begin
@@ -432,13 +454,21 @@ module tb_gcl_engine;
         fail($sformatf("gates %b, expected %b", gate, timeline[index].gates));
       end
     end
+    if (exact_now()) begin
+      exact_checks++;
+    end
     for (int tc = 0; tc < NUM_TC; tc++) begin
       longint expected;
+      longint close;
       expected = 0;
       if (timeline[index].gates[tc]) begin
-        expected = clamp_ttc(close_of(index, tc) - now_hist[2]);
+        close = close_of(index, tc);
+        if (exact_now() && close > exact_close) begin
+          close = exact_close;
+        end
+        expected = clamp_ttc(close - now_hist[2]);
       end
-      if (cycle <= early_until && longint'(ttc[tc]) <= expected) begin
+      if (!exact_now() && cycle <= early_until && longint'(ttc[tc]) <= expected) begin
         expected = longint'(ttc[tc]);
       end
       if (longint'(ttc[tc]) != expected) begin
@@ -1268,6 +1298,154 @@ module tb_gcl_engine;
     checking = 1'b0;
   endtask
 
+  // A step while the list check of a commit runs, with the effective time after the resume
+  // time. The commit is not pending for the guard band until its check ends, so the held
+  // state's close is given from the sixth cycle after the step. Some steps fall in the last
+  // cycles of the check, and some checks refuse the commit, which leaves the old list running.
+  task automatic run_step_checks(int rounds);
+    list_t  list;
+    longint at;
+    current.len = 0;
+    current.cycle = 0;
+    base = 0;
+    prefix.delete();
+    list = random_list(6, 200, 1500);
+    hold_adv = urand(0, 150);
+    rel_adv = urand(0, 150);
+    for (int bank = 0; bank < 2; bank++) begin
+      sched_cfg[bank].hold_adv = HOLD_ADV_W'(hold_adv);
+      sched_cfg[bank].rel_adv  = HOLD_ADV_W'(rel_adv);
+    end
+    at   = longint'(now) + 6000;
+    skip = 40;
+    rebuild(at);
+    start_list(list, at);
+    checking = 1'b1;
+    commit(list, at, 1'b1, 1'b0, at);
+    for (int round = 0; round < rounds; round++) begin
+      list_t next;
+      list_t old_list;
+      longint old_base;
+      longint now_before;
+      longint target;
+      int kind;
+      int check_cycles;
+      int before_step;
+      logic [NUM_TC-1:0] held_gates;
+      bit held_hold;
+      wait_cycles(urand(500, 3000));
+      next = random_list(6, 200, 1500);
+      old_list = current;
+      old_base = base;
+
+      // forward steps early in the check, backward steps anywhere in it, steps in its last
+      // cycles and steps before a refusal
+      kind = round % 4;
+      check_cycles = urand(300, 800);
+      if (kind == 2) begin
+        before_step = check_cycles - urand(0, STEP_BLIND_CYCLES);
+      end else if (kind == 0) begin
+        before_step = urand(20, 100);
+      end else begin
+        before_step = urand(20, check_cycles - int'(STEP_BLIND_CYCLES) - 1);
+      end
+      now_before = longint'(now);
+      target = (kind == 0 || urand(0, 1)) ? now_before + urand(1000, 4000) :
+          now_before - urand(1000, 15_000);
+      at = ((target > now_before) ? target : now_before) + RESUME_LEAD_NS +
+          8 * (current.cycle + current.ext) + 12_000 + 4 * check_cycles + urand(0, 8000);
+
+      // arm with the run values not yet written
+      store_list(!ver, next);
+      sched_cfg[!ver] = cfg_of(next);
+      for (int index = 0; index < GCL_DEPTH; index++) begin
+        ram[!ver][index].run = {NUM_TC{gcl_run_t'($urandom)}};
+      end
+      written <= 1'b1;
+      check_busy <= 1'b1;
+      @(posedge clk);
+      eff <= time_t'(at);
+      pending <= 1'b1;
+      wait_cycles(before_step);
+
+      @(negedge clk);
+      jump_to = target;
+      jump = 1'b1;
+      @(posedge clk);
+      skip = 2;
+      hold_late_until = cycle + STEP_HOLD_LATE_CYCLES;
+      // this cycle count is still that of the cycle before the step
+      exact_from = cycle + STEP_BLIND_CYCLES + 3;
+      exact_until = exact_from + STEP_EXACT_CYCLES;
+      exact_close = target + RESUME_LEAD_NS;
+      held_gates = gates_at(now_hist[0]);
+      held_hold = hold_expect(now_hist[1]);
+      resume_model(target, target + RESUME_LEAD_NS, held_gates, held_hold, old_list, old_base);
+      if (kind == 2) begin
+        steps_at_check_end++;
+      end else begin
+        steps_in_check++;
+      end
+      if ($test$plusargs("trace")) begin
+        $display("cycle %0d: step to %0d, %0d cycles into a check of %0d, commit at %0d (case %0d)",
+                 cycle, target, before_step, check_cycles, at, kind);
+      end
+
+      if (before_step < check_cycles) begin
+        wait_cycles(check_cycles - before_step);
+      end
+      if (kind == 3) begin
+        // the refusal cancels in the last cycle of the check
+        cancel <= 1'b1;
+        @(posedge clk);
+        cancel <= 1'b0;
+        pending <= 1'b0;
+        check_busy <= 1'b0;
+        for (int index = 0; index < GCL_DEPTH; index++) begin
+          ram[!ver][index] = ram[ver][index];
+        end
+        sched_cfg[!ver] = sched_cfg[ver];
+        written <= 1'b0;
+        refusals++;
+        if (early_until < cycle + EVENT_EARLY_CYCLES + 2) begin
+          early_until = cycle + EVENT_EARLY_CYCLES + 2;
+        end
+        continue;
+      end
+      store_list(!ver, next);
+      check_busy <= 1'b0;
+      checks_run++;
+      // The outputs of the last cycle of the check and of the one after still show the
+      // timeline without the commit. Inside the exact span every close is capped at the resume
+      // time, which the commit does not move.
+      if (cycle > exact_until) begin
+        skip = 2;
+      end
+      if (early_until < cycle + EVENT_EARLY_CYCLES + 2) begin
+        early_until = cycle + EVENT_EARLY_CYCLES + 2;
+      end
+      rebuild(at);
+      start_list(next, at);
+
+      while (longint'(now) < at) begin
+        @(posedge clk);
+      end
+      flip <= 1'b1;
+      @(posedge clk);
+      flip <= 1'b0;
+      pending <= 1'b0;
+      ver <= !ver;
+      wait_cycles(SETTLE_CYCLES);
+      for (int index = 0; index < GCL_DEPTH; index++) begin
+        ram[!ver][index] = ram[ver][index];
+      end
+      sched_cfg[!ver] = sched_cfg[ver];
+      written <= 1'b0;
+    end
+    wait_cycles(3000);
+    checking = 1'b0;
+  endtask
+
   // steps while no list runs: every gate stays open throughout
   task automatic run_idle_steps(int steps);
     timeline.delete();
@@ -1330,6 +1508,7 @@ module tb_gcl_engine;
       "step": run_steps(8);
       "step_commit": run_step_commits(16, 1'b0);
       "step_cancel": run_step_commits(12, 1'b1);
+      "step_check": run_step_checks(16);
       "idle_step": run_idle_steps(40);
       "runs": begin
         run_lists = 1'b1;
@@ -1379,6 +1558,16 @@ module tb_gcl_engine;
     end
     if (test_name == "step_commit" && second_steps == 0) begin
       fail("no second step after a commit ended the hold");
+    end
+    if (test_name == "step_check" &&
+        (exact_checks == 0 || steps_in_check == 0 || steps_at_check_end == 0 || refusals == 0)) begin
+      fail($sformatf(
+           "%0d exact closes after %0d steps in a check and %0d at its end, %0d refusals",
+           exact_checks,
+           steps_in_check,
+           steps_at_check_end,
+           refusals
+           ));
     end
     if (test_name == "step_cancel" && cancels_in_hold == 0) begin
       fail("no commit was cancelled inside the hold of a step");
