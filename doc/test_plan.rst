@@ -356,7 +356,9 @@ seeds.
        (``cancel_join``), hold and release with advances, forward, backward and repeated
        time steps with the hold and the resume in phase (``step``), commits pending across
        a step and short held segments (``step_commit``), a cancel inside the hold of a
-       step (``step_cancel``), and lists of 128 ns segments with classes open in runs of 1
+       step (``step_cancel``), a step while the list check runs, in its last cycles and
+       before a refusal, with the close of the held state required from the sixth cycle
+       after the step (``step_check``), and lists of 128 ns segments with classes open in runs of 1
        to 256 entries, whose close time is checked every cycle against an independent
        computation
    * - tx
@@ -551,6 +553,14 @@ unit testbench are in ``dv/tb/ct_tb_cover.sv``, which is bound into the top-leve
      - ct_gcl_engine
      - time step while a commit of a written list is armed
      - tb_gcl_engine step
+   * - c_step_in_check
+     - ct_gcl_engine
+     - time step while the list check of an armed commit runs
+     - tb_gcl_engine step_check
+   * - c_check_ends_stale
+     - ct_gcl_engine
+     - a list check that ends while the effective time is not yet counted again after a step
+     - tb_gcl_engine step_check
    * - c_hold_express_open
      - ct_tx_port
      - ``hold_o`` asserted with a preemptable frame in flight as an express gate opens

@@ -175,7 +175,6 @@ which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one
 Each line gives the issue and its reason.
 
 - A flow synthesis of the transmit port alone on this tree (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
-- After a time step while the list check of a commit runs, no class of the checked port passes the guard band until the check ends (up to about 800 cycles), where the specification gives 5 cycles after the step. The specification and the design disagree here and neither has been changed yet.
 - The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
 - A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
 - The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
