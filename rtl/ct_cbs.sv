@@ -204,6 +204,7 @@ module ct_cbs
     logic open;
     win_t sent;
     win_t window_next;
+    win_t window_charged;
     adv_t idle;
 
     assign tc = tc2_q[s];
@@ -221,6 +222,9 @@ module ct_cbs
 
     assign window_next = window_q[s] - sent;
 
+    // the advance of the selection cycle is the first part of the window
+    assign window_charged = open ? wire2_q - win_t'(adv2_q) : wire2_q;
+
     // rules of one cycle, before the credit is known
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -235,13 +239,13 @@ module ct_cbs
         wire3_q[s]   <= wire2_q;
         // a frame selected in the cycle of a restart is charged from zero
         if (restart2_q[s] && selected) begin
-          window_q[s] <= wire2_q;
+          window_q[s] <= window_charged;
           mode3_q[s]  <= MODE_RESTART_CHARGE;
         end else if (restart2_q[s] || !enable2_q[s]) begin
           window_q[s] <= '0;
           mode3_q[s]  <= restart2_q[s] ? MODE_RESTART : MODE_HOLD;
         end else if (selected) begin
-          window_q[s] <= wire2_q;
+          window_q[s] <= window_charged;
           mode3_q[s]  <= MODE_CHARGE;
         end else begin
           window_q[s] <= window_next;
@@ -373,6 +377,7 @@ module ct_cbs
     `CT_ASSERT(a_window_range, window_q[s] <= win_t'(wire_ns(len_t'('1), SPEED_100M)))
     `CT_ASSERT(a_window_stops_when_closed,
                (enable2_q[s] && !restart2_q[s] && !selected && !open) |=> $stable(window_q[s]))
+    `CT_ASSERT(a_charged_window_no_wrap, selected |-> (wire2_q >= win_t'(adv2_q)))
   end
 
   always_comb begin
