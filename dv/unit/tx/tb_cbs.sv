@@ -122,7 +122,8 @@ module tb_cbs;
       if (sel_valid && int'(sel_tc) == tc) begin
         model_credit[s] = max_of(
             model_credit[s] - longint'(cfg[s].send_slope) * wire_time(int'(sel_len), speed), low);
-        model_window[s] = wire_time(int'(sel_len), speed);
+        // the advance of the selection cycle is the first part of the window
+        model_window[s] = wire_time(int'(sel_len), speed) - (gate[tc] ? advance : 0);
         continue;
       end
       // a closed gate stops the window and the idle time alike
@@ -268,6 +269,69 @@ module tb_cbs;
     end
     $display("rate class %0d speed %0d: %0d frames, period %0.1f ns, credit model %0.1f ns", tc,
              speed, count, period, expected);
+    repeat (2 * LAG) begin
+      tick_time();
+      step();
+    end
+  endtask
+
+  // A backlogged class taken whenever it may go, with limits per Annex L for 1,518-byte frames
+  // that never bind here. Over many frames the selections must come every W * P / I ns to within
+  // a sixteenth of a clock cycle per frame, compared as exact integers in picoseconds times slope
+  // units.
+  task automatic test_period(int tc, longint idle_units, int length, int frames);
+    longint frame_ns;
+    longint port_units;
+    longint first;
+    longint last;
+    longint limit;
+    longint error;
+    longint allowed;
+    int count;
+    cbs_cfg_t [NUM_SHAPERS-1:0] next;
+    frame_ns = wire_time(length, speed);
+    port_units = rate_units(speed);
+    next = '0;
+    next[0] = shaper(tc, idle_units, speed,
+                     int'((12_336 * idle_units + port_units - 1) / port_units),
+                     int'((12_336 * (port_units - idle_units) + port_units - 1) / port_units));
+    reconfigure(next);
+    gate = '1;
+    backlog = '0;
+    backlog[tc] = 1'b1;
+    count = 0;
+    first = 0;
+    last = 0;
+    limit = cycle + 2 * longint'(frames) * (frame_ns * port_units * 1000 / (idle_units * 3125) + 1)
+        + 1000;
+    while (count <= frames && cycle < limit) begin
+      sel_valid = eligible[tc];
+      sel_tc = tc_t'(tc);
+      sel_len = len_t'(length);
+      if (sel_valid) begin
+        if (count == 0) first = picoseconds;
+        last = picoseconds;
+        count++;
+      end
+      tick_time();
+      step();
+    end
+    sel_valid = 1'b0;
+    backlog = '0;
+
+    error = (last - first) * idle_units - longint'(count - 1) * frame_ns * port_units * 1000;
+    allowed = longint'(count - 1) * idle_units * 3125 / 16;
+    if (count <= frames) begin
+      fail($sformatf("period: only %0d of %0d frames selected", count, frames + 1));
+    end else if (error > allowed || error < -allowed) begin
+      fail($sformatf("period: %0d frames of %0d ns at I %0d took %0.3f ns each, rule %0.3f ns",
+                     count - 1, frame_ns, idle_units,
+                     real'(last - first) / 1000.0 / real'(count - 1),
+                     real'(frame_ns * port_units) / real'(idle_units)));
+    end
+    $display("period class %0d speed %0d: %0d frames, %0.3f ns each, rule %0.3f ns", tc, speed,
+             count - 1, real'(last - first) / 1000.0 / real'(count - 1),
+             real'(frame_ns * port_units) / real'(idle_units));
     repeat (2 * LAG) begin
       tick_time();
       step();
@@ -476,7 +540,12 @@ module tb_cbs;
     test_rate(2, 3 * ONE_BIT, 64);
     speed = SPEED_100M;
     test_rate(7, ONE_BIT / 20, 60);
+    speed = SPEED_10G;
+    test_period(4, 7_549_747, 61, 1000);
+    test_period(1, 5 * ONE_BIT, 101, 800);
+    test_period(3, 5 * ONE_BIT, 111, 800);
     speed = SPEED_2G5;
+    test_period(6, 9 * rate_units(SPEED_2G5) / 10, 60, 800);
     test_burst(3, ONE_BIT / 2, 300, 12_000);
     speed = SPEED_1G;
     test_burst(6, ONE_BIT / 10, 1500, 40_000);
