@@ -344,7 +344,9 @@ seeds.
      - ``tb_cbs``
      - the credit of both shapers of a port compared every cycle with a reference of the
        credit rules over random gates, queues, selections, lengths, speeds and time steps,
-       the rate of a backlogged class at four speeds against ``W * P / I``, the burst
+       the rate of a backlogged class at three speeds against ``W * P / I``, its period
+       over 800 to 1,000 frames at 10G and 2.5G against ``W * P / I`` within 195 ps a frame
+       in exact integers (``test_period``), the burst
        after the credit reaches the high limit, and new slopes, limits and speeds committed
        under load while a charge is in the pipeline, compared every cycle around the flip
        (``flip``)
