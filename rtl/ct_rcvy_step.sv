@@ -95,6 +95,7 @@ module ct_rcvy_step
           end
         end else begin
           pass_o = 1'b1;
+          ev_o.out_of_order = (delta != 16'sd1);
           ev_o.lost = ~state_i.hist & window(hist_len) & ~window(hist_len - HIST_W'(ahead));
           state_o.hist = ((state_i.hist << ahead) | hist_t'(1)) & window(hist_len);
           state_o.rseq = op_i.seq;
