@@ -6,7 +6,7 @@ build=$(mkdir -p "${1:-build/unit/frer}" && cd "${1:-build/unit/frer}" && pwd)
 here="$root/dv/unit/frer"
 source "$root/dv/coverage/flags.sh"
 tests=(random:1 random:2 random:3 back_to_back:1 reset_over_forward:1 latent_test_reset:1
-  commit_in_flight:1 late_copy:1 rollover:1 latent:1 timer:1)
+  commit_in_flight:1 late_copy:1 rollover:1 latent:1 timer:1 skip_ahead:1)
 
 if ! verilator "${coverage_flags[@]}" --binary --timing --timescale 1ns/1ps --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
   --x-initial unique +incdir+"$root/rtl" +incdir+"$here" -CFLAGS -O1 --top-module tb_frer \

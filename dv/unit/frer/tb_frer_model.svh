@@ -174,6 +174,7 @@ class model_c;
         if (d < 0) c.out_of_order++;
       end
     end else begin
+      if (d != 1) c.out_of_order++;
       for (int i = h - d; i < h; i++) begin
         if (!st.hist[i]) c.lost++;
       end

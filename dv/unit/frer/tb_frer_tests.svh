@@ -418,6 +418,48 @@ task automatic test_timer();
   check_counters(stream);
 endtask
 
+// frames decided one at a time ahead of, behind and beyond the history
+task automatic test_skip_ahead();
+  int vector = 40;
+  int match = 41;
+  int unsigned first = 65533;
+  int offsets[10] = '{0, 1, 3, 2, 2, 10, 4, 18, 11, 13};
+  ready_percent = 100;
+  configure(vector, recovering_stream(), rcvy_cfg(0, 8, 0));
+  configure(match, recovering_stream(), rcvy_cfg(1, 8, 0));
+  commit();
+
+  for (int i = 0; i < 10; i++) begin
+    send(make_frame(0, vector, 1, (first + offsets[i]) & 32'hffff));
+    drain();
+    send(make_frame(0, match, 1, (first + offsets[i]) & 32'hffff));
+    drain();
+
+    // a step of 2 after a step of 1 counts once, and 3 numbers go into lost
+    if (i == 2) begin
+      rcnt_c c = model.cnt[vector];
+      if (c.passed != 3 || c.lost != 3 || c.out_of_order != 1) begin
+        fail($sformatf("after n, n+1, n+3 passed %0d, lost %0d, out of order %0d", c.passed,
+                       c.lost, c.out_of_order));
+      end
+      check_counters(vector);
+    end
+  end
+
+  // out of order ahead by 2, 7 and 2 and behind by 1 and 6, rogue ahead by 8
+  if (model.cnt[vector].out_of_order != 5 || model.cnt[vector].rogue != 1
+      || model.cnt[vector].passed != 8) begin
+    fail($sformatf("vector reference counted %0d out of order, %0d rogue, %0d passed",
+                   model.cnt[vector].out_of_order, model.cnt[vector].rogue,
+                   model.cnt[vector].passed));
+  end
+  if (model.cnt[match].out_of_order != 7) begin
+    fail($sformatf("match reference counted %0d out of order", model.cnt[match].out_of_order));
+  end
+  check_counters(vector);
+  check_counters(match);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -429,6 +471,7 @@ task automatic run_test(string name);
     "rollover": test_rollover();
     "latent": test_latent();
     "timer": test_timer();
+    "skip_ahead": test_skip_ahead();
     default: fail({"unknown test ", name});
   endcase
 endtask
