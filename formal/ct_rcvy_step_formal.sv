@@ -191,6 +191,15 @@ module ct_rcvy_step_formal
         assert ((ev.lat_add == '0) && !ev.lat_clear && (state_next == state_in));
       end
 
+      // out of order on a pass that neither takes any number nor is the next one
+      if (frame) begin
+        assert (ev.out_of_order
+                == (pass && !state_q.take_any && (op_i.seq != state_q.rseq + 16'd1)));
+      end
+      if (valid_i && !frame) begin
+        assert (!ev.out_of_order);
+      end
+
       // invariants that make the above inductive
       assert (!in_hist_q || (!state_q.take_any && (distance_q < 16'(window_len))
                               && (cfg_i.match_alg || state_q.hist[distance_q[4:0]])));
