@@ -393,7 +393,9 @@ seeds.
      - recovery against an independent model: vector and match, history 1 and 32, loss,
        duplication and reorder, rollover during a reset timeout, back-to-back frames of
        one stream, a timer visit meeting a frame, latent error, a frame in flight across a
-       commit, late copies, and the at-most-once invariant on every frame
+       commit, late copies, the out-of-order count of frames ahead by 1, 2 and ``H - 1``,
+       behind, duplicated and beyond the history across the wrap (``skip_ahead``), and the
+       at-most-once invariant on every frame
    * - cfg
      - ``tb_ct_cfg``
      - reset and ``pready_o``, every register and ``pslverr_o`` rule, the TIME latch,
