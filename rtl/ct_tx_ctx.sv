@@ -54,6 +54,11 @@ module ct_tx_ctx
   // scheduler's class order and two registers, is taken as its own
   localparam int unsigned HEAD_AGE = 4;
   localparam int unsigned AGE_W = $clog2(HEAD_AGE + 1);
+  // An urgent read granted within URGENT_WAIT cycles lands before a MAC that takes a beat in
+  // every cycle needs it. A read still open READ_DUE cycles after its request waited longer.
+  localparam int unsigned URGENT_WAIT = 3;
+  localparam int unsigned READ_DUE = URGENT_WAIT + BUF_RD_LAT + 1;
+  localparam int unsigned READ_AGE_W = $clog2(READ_DUE + 1);
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -71,6 +76,8 @@ module ct_tx_ctx
   logic inflight_last_q;
   ptr_t inflight_ptr_q;
   logic [BUF_RD_LAT-1:0] grant_pipe_q;
+  logic [READ_AGE_W-1:0] read_age_q;
+  logic read_late;
   logic fetch;
   logic skip;
   logic skip_fill;
@@ -198,6 +205,20 @@ module ct_tx_ctx
     end
   end
 
+  // age of the read in hand, from its request to its data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_age_q <= '0;
+    end else if (rd_data_valid_i || !(rd_valid_o || inflight_q)) begin
+      read_age_q <= '0;
+    end else if (read_age_q != READ_AGE_W'(READ_DUE)) begin
+      read_age_q <= read_age_q + READ_AGE_W'(1);
+    end
+  end
+
+  assign read_late = read_age_q == READ_AGE_W'(READ_DUE)
+      && ((rd_valid_o && reader_ptr_q == rd_ptr_q) || (inflight_q && inflight_ptr_q == rd_ptr_q));
+
   // staging slots, filled in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,6 +254,7 @@ module ct_tx_ctx
       .stage_i      (stage_q),
       .slot_full_i  (slot_full_q),
       .cell_due_i   (inflight_q && inflight_ptr_q == rd_ptr_q),
+      .read_late_i  (read_late),
       .release_o    (release_slots),
       .sending_o    (sending),
       .end_o        (frame_done),

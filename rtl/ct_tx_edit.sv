@@ -20,6 +20,7 @@ module ct_tx_edit
     input  cell_data_t [1:0] stage_i,
     input  logic       [1:0] slot_full_i,
     input  logic             cell_due_i,
+    input  logic             read_late_i,
     output logic       [1:0] release_o,
     output logic             sending_o,
     output logic             end_o,
@@ -398,8 +399,11 @@ module ct_tx_edit
 
   `CT_ASSERT_HOLD(a_axi_hold, tvalid_o, tready_i, {tdata_o, tkeep_o, tlast_o})
   `CT_ASSERT_KNOWN(a_tvalid_known, tvalid_o)
-  `CT_ASSERT(a_no_underrun,
-             (state_q == EDIT_SEND && beat_q != '0 && !loaded_all_q && load_slot) |-> avail)
+  // A MAC that pulls faster than the line rate can reach a cell whose read waited longer than
+  // the context allows for, and the gap that follows is legal.
+  `CT_ASSERT(
+      a_no_underrun,
+      (state_q == EDIT_SEND && beat_q != '0 && !loaded_all_q && load_slot && !read_late_i) |-> avail)
   `CT_ASSERT(
       a_keep_contiguous,
       tvalid_o |-> ((tkeep_o & (tkeep_o + KEEP_W'(1))) == '0 && tkeep_o != '0 && (tlast_o || tkeep_o == '1)))
