@@ -10,7 +10,7 @@ source dv/coverage/flags.sh
 
 flags=("${coverage_flags[@]}" --binary --timing --timescale 1ns/1ps --assert -j 2 -O2 --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style +incdir+rtl -o tb)
-tests=(edits:1 random:1 random:2 priority:1 reset:1 latency:1 rate:1 gates:1 gates:2 openings:1 adjacent:1 never_fits:1 never_fits:2 window:1 window:2 long_run:1)
+tests=(edits:1 random:1 random:2 priority:1 reset:1 latency:1 rate:1 gates:1 gates:2 openings:1 adjacent:1 never_fits:1 never_fits:2 window:1 window:2 long_run:1 fast_drain:1 fast_drain:2)
 gcl_tests=(commit:1 commit:2 late:1 unwritten:1 cancel:1 cancel_join:1 cancel_join:2 hold:1 hold:2 step:1 step:2 step_commit:1 step_cancel:1 step_cancel:2 idle_step:1 runs:1 runs:2 runs_cancel:1 runs_step:1 hold_far:1 hold_far:2)
 ports=(5)
 [ "$mode" = full ] && ports=(5 0)

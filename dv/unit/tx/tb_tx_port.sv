@@ -19,6 +19,11 @@ module tb_tx_port;
   localparam int unsigned LATENCY_LIMIT = 12;
   // cells a context holds for a frame waiting for its gate
   localparam int unsigned STAGED_CELLS = 2;
+  // a context leaves no gap for a MAC that takes a beat in every cycle while its urgent reads
+  // wait at most three cycles
+  localparam int unsigned LONG_WAIT = 4;
+  localparam int unsigned OTHER_READERS = 6;
+  localparam int unsigned SHARED_READERS = 2 + OTHER_READERS;
 
   typedef byte unsigned bytes_t[$];
 
@@ -26,7 +31,9 @@ module tb_tx_port;
     MAC_FULL,
     MAC_PACE_10G,
     MAC_PACE_1G,
-    MAC_RANDOM
+    MAC_RANDOM,
+    MAC_HELD,
+    MAC_MERGE
   } mac_mode_e;
 
   class tx_frame;
@@ -237,10 +244,22 @@ module tb_tx_port;
   int wait_normal[2];
   int urgent_wait[2];
   int urgent_wait_max = 0;
+  longint long_grant_at[2];
+  int long_waits = 0;
+  int gaps_seen = 0;
   bit read_pipe_valid[BUF_RD_LAT];
   int read_pipe_ctx[BUF_RD_LAT];
   cell_t read_pipe_cell[BUF_RD_LAT];
   bit grant_pick = 1'b0;
+
+  // read port shared with the contexts of other ports that pull a cell every few cycles
+  bit shared_reads = 1'b0;
+  int other_count = 0;
+  bit other_req[OTHER_READERS];
+  int other_left[OTHER_READERS];
+  int shared_next = 0;
+  int shared_pick;
+  bit write_taken = 1'b0;
 
   // MAC model
   int credit[2];
@@ -528,10 +547,30 @@ module tb_tx_port;
     return total;
   endfunction
 
-  // read grants: an urgent request waits at most three cycles, others longer
+  // Read grants: an urgent request waits at most three cycles, others longer. A shared read
+  // port grants round robin, urgent requests first, in odd cycles and in even cycles that no
+  // write takes, as the buffer does.
   always_comb begin
     bit eligible[2];
+    bit want[SHARED_READERS];
+    bit any_urgent;
     rd_ready = '0;
+    shared_pick = -1;
+    any_urgent = 1'b0;
+    for (int reader = 0; reader < SHARED_READERS; reader++) begin
+      want[reader] = (reader < 2) ? (rd_valid[reader] && rd_urgent[reader]) : other_req[reader-2];
+      any_urgent |= want[reader];
+    end
+    if (!any_urgent) begin
+      for (int ctx = 0; ctx < 2; ctx++) want[ctx] = rd_valid[ctx];
+    end
+    if (shared_reads && (cycle[0] == 1'b1 || !write_taken)) begin
+      for (int step = 0; step < SHARED_READERS; step++) begin
+        int reader;
+        reader = (shared_next + step) % SHARED_READERS;
+        if (want[reader] && shared_pick < 0) shared_pick = reader;
+      end
+    end
     for (int ctx = 0; ctx < 2; ctx++) begin
       // with read slots on odd cycles only, an urgent request goes in the next one
       if (read_slots_odd) begin
@@ -542,7 +581,9 @@ module tb_tx_port;
             && (read_wait[ctx] >= (rd_urgent[ctx] ? wait_urgent[ctx] : wait_normal[ctx]));
       end
     end
-    if (eligible[0] && eligible[1]) begin
+    if (shared_reads) begin
+      if (shared_pick == 0 || shared_pick == 1) rd_ready[shared_pick] = 1'b1;
+    end else if (eligible[0] && eligible[1]) begin
       if (rd_urgent[0] != rd_urgent[1]) begin
         rd_ready[rd_urgent[1]] = 1'b1;
       end else begin
@@ -817,7 +858,15 @@ module tb_tx_port;
       // egress streams
       for (int s = 0; s < 2; s++) begin
         if (tvalid[s] && !ready) fail($sformatf("stream %0d valid before ready", s));
-        if (in_frame[s] && !tvalid[s]) fail($sformatf("stream %0d gap within a frame", s));
+        if (in_frame[s] && !tvalid[s]) begin
+          // a gap for a MAC that pulls faster than line rate follows a read that waited long
+          if (shared_reads && ((rd_valid[s] && read_wait[s] >= LONG_WAIT)
+              || cycle - long_grant_at[s] <= BUF_RD_LAT + 2)) begin
+            gaps_seen++;
+          end else begin
+            fail($sformatf("stream %0d gap within a frame", s));
+          end
+        end
         if (tvalid[s] && tready[s]) take_beat(s);
       end
 
@@ -920,6 +969,8 @@ module tb_tx_port;
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (rd_valid[ctx] && rd_ready[ctx]) begin
           if (urgent_wait[ctx] > urgent_wait_max) urgent_wait_max = urgent_wait[ctx];
+          if (read_wait[ctx] >= LONG_WAIT) long_grant_at[ctx] = cycle;
+          if (urgent_wait[ctx] >= LONG_WAIT && tready[ctx]) long_waits++;
           urgent_wait[ctx] = 0;
           if (cell_owner[rd_cell[ctx]] < 0) begin
             fail($sformatf("context %0d reads free cell %0h", ctx, rd_cell[ctx]));
@@ -945,6 +996,19 @@ module tb_tx_port;
       if (rd_valid == 2'b11 && rd_ready != '0 && rd_urgent[0] == rd_urgent[1]) begin
         grant_pick <= !grant_pick;
       end
+
+      // other readers of a shared read port
+      if (shared_pick >= 0) shared_next <= (shared_pick + 1) % SHARED_READERS;
+      for (int reader = 0; reader < OTHER_READERS; reader++) begin
+        if (shared_pick == reader + 2) begin
+          other_req[reader]  <= 1'b0;
+          other_left[reader] <= $urandom_range(4, 8);
+        end else if (!other_req[reader] && reader < other_count) begin
+          if (other_left[reader] == 0) other_req[reader] <= 1'b1;
+          else other_left[reader] <= other_left[reader] - 1;
+        end
+      end
+      write_taken <= $urandom_range(3) == 0;
 
       // discard reports, one cycle after the dequeue or the completion of the context
       for (int slot = 0; slot < 3; slot++) begin
@@ -1057,6 +1121,9 @@ module tb_tx_port;
         bit take;
         case (mac_mode[s])
           MAC_FULL: take = 1'b1;
+          MAC_HELD: take = 1'b0;
+          // the preemptable stream waits while an express frame is open
+          MAC_MERGE: take = !in_frame[0];
           MAC_PACE_10G, MAC_PACE_1G: begin
             credit[s] += (mac_mode[s] == MAC_PACE_10G) ? 500 : 50;
             if (tvalid[s] && tready[s]) begin
@@ -1112,6 +1179,11 @@ module tb_tx_port;
       urgent_wait[s] = 0;
       wait_urgent[s] = 0;
       wait_normal[s] = 0;
+      long_grant_at[s] = -100;
+    end
+    for (int reader = 0; reader < OTHER_READERS; reader++) begin
+      other_req[reader]  = 1'b0;
+      other_left[reader] = $urandom_range(8);
     end
     for (int stage = 0; stage < BUF_RD_LAT; stage++) begin
       read_pipe_valid[stage] = 1'b0;
@@ -1243,6 +1315,49 @@ module tb_tx_port;
     end
     traffic_on = 1'b0;
     wait_drained();
+  endtask
+
+  // Each round queues 24 frames while both MACs hold tready low. Then the express MAC takes a
+  // beat in every cycle and the preemptable MAC whenever no express frame is open, and the
+  // contexts share their read port with the contexts of other ports.
+  task automatic run_fast_drain(int rounds);
+    int sent_before;
+    fast_services = 1'b1;
+    deq_ready_percent = 100;
+    done_ready_percent = 100;
+    set_preempt(8'h0f);
+    wait_drained();
+    sent_before = frames_sent;
+    frames_target = 1 << 30;
+    for (int round = 0; round < rounds; round++) begin
+      mac_mode[0] = MAC_HELD;
+      mac_mode[1] = MAC_HELD;
+      repeat (2) @(negedge clk);
+      for (int i = 0; i < MAX_QUEUED; i++) begin
+        int vlan;
+        bit rtag_in;
+        vlan = $urandom_range(2);
+        rtag_in = $urandom_range(2) == 0;
+        void'(enqueue(make_frame($urandom_range(60, 1459), vlan, rtag_in, 1'($urandom),
+                                 1'($urandom), $urandom_range(3) == 0,
+                                 tc_t'($urandom_range(NUM_TC - 1)))));
+      end
+      repeat (300) @(negedge clk);
+      shared_reads = 1'b1;
+      other_count  = $urandom_range(2, OTHER_READERS);
+      mac_mode[0]  = MAC_FULL;
+      mac_mode[1]  = MAC_MERGE;
+      wait_drained();
+      shared_reads = 1'b0;
+      other_count  = 0;
+    end
+    note = $sformatf("%s, %0d urgent reads waited %0d cycles or more while their MAC pulled, %0d gap cycles",
+                     note, long_waits, LONG_WAIT, gaps_seen);
+    if (frames_sent - sent_before != rounds * int'(MAX_QUEUED)) begin
+      fail($sformatf("%0d frames sent, expected %0d", frames_sent - sent_before,
+                     rounds * MAX_QUEUED));
+    end
+    if (long_waits == 0) fail("no urgent read waited long while its MAC pulled");
   endtask
 
   // idle port: cycles from a head becoming visible to the first beat, with a one-cycle
@@ -1843,6 +1958,7 @@ module tb_tx_port;
         run_random(2000, 1'b1);
       end
       "latency": run_latency();
+      "fast_drain": run_fast_drain(6);
       "gates": run_gates(1500);
       "openings": run_openings(40);
       "adjacent": run_adjacent(40);
