@@ -548,8 +548,8 @@ module tb_tx_port;
   endfunction
 
   // Read grants: an urgent request waits at most three cycles, others longer. A shared read
-  // port grants round robin, urgent requests first, in odd cycles and in even cycles that no
-  // write takes, as the buffer does.
+  // port grants round robin with urgent requests first, in odd cycles and in the even cycles
+  // that no write takes.
   always_comb begin
     bit eligible[2];
     bit want[SHARED_READERS];
