@@ -334,7 +334,10 @@ seeds.
      - ``tb_tx_port``
      - every edit combination at lengths 14 to 2,048 against a reference editor, ``tkeep``
        and zero padding, no gap within a frame, order per stream, strict priority, class
-       order across a preemption change, completions, reset in mid-traffic
+       order across a preemption change, completions, reset in mid-traffic, and a backlog
+       drained by MACs that take a beat in every cycle while reads are shared with 2 to 6
+       other contexts, where a gap is accepted only after an urgent read that waited 4
+       cycles or more (``fast_drain``)
    * - tx
      - ``tb_scheduler``
      - strict priority per stream, the wait of a class that changes stream, the
