@@ -201,7 +201,7 @@ Each line gives the issue and its reason.
 - The random commit tests of target 4 leave oversize blocking, splitting, the hold and release advances and the port speeds unchanged. The port lists they commit close at most one class for 1 to 3 us in one list of four, because longer closures would hold back more traffic than full load leaves room for.
 - Flip-flop counters: the 8 x 22 per-port counters sit in flip-flops with an adder each, where a RAM with one update a cycle would be smaller.
 - A front end holds two cells of staging. When a frame ends with a short cell and the next frame follows at full bus rate while buffer writes are held back, the next frame is dropped as no buffer. Line-rate traffic does not produce this.
-- An egress context leaves a gap within a frame when an urgent read waits four cycles or more and its MAC takes beats faster than the reads arrive. For a MAC that takes a beat in every cycle the gap lasts at most one cycle for each cycle of wait beyond three. The specification allows such gaps for a MAC that pulls faster than line rate, and `a_no_underrun` accepts a gap only while the context's read is still open 7 cycles after its request. No bound on the wait of an urgent read has been shown for eight ports pulling at line rate, so a read that waits that long under line-rate pulling would not be reported by the assertion, only by the gap check of the testbenches.
+- An egress context leaves a gap within a frame when an urgent read waits four cycles or more and its MAC takes beats faster than the reads arrive. For a MAC that takes a beat in every cycle the gap lasts at most one cycle for each cycle of wait beyond three. The specification allows such gaps for a MAC that pulls faster than line rate, and `a_no_underrun` accepts a gap only while the context's read is still open 7 cycles after its request. No bound on the wait of an urgent read has been shown for eight ports pulling at line rate, so a read that waits that long under line-rate pulling would not be reported by the assertion, only by the gap check of the transmit port testbench, and the top-level testbench does not check for gaps.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
 - The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Row 21 (a line of the list engine's evaluation) left the table because the exact close replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, and rows 41 to 50 for the longest window, the list engine's evaluation, the list check, the far close and the entry-0 reader, one control and one data line each, so 48 rows run. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
