@@ -185,6 +185,7 @@ class ct_rcvy_state;
       counts.out_of_order++;
       return pass(params, tick);
     end
+    if (d != 1) counts.out_of_order++;
     for (int i = h - d; i < h; i++) if (!history[i]) counts.lost++;
     history = (history << d) | 1;
     if (h < RCVY_MAX_HISTORY) history &= (RCVY_MAX_HISTORY'(1) << h) - 1;

@@ -639,11 +639,13 @@ class ct_cbs_shaper;
     return c;
   endfunction
 
-  // a frame of the class chosen in this cycle, charged for its whole wire time
-  function void select(longint charge_ns);
+  // a frame of the class chosen in this cycle, charged for its whole wire time; with the gate
+  // open, the advance of this cycle is already the first part of the window
+  function void select(longint charge_ns, longint delta, bit open);
+    if (delta < 0 || delta > 31 || !open) delta = 0;
     credit -= send * charge_ns;
     if (credit < low) credit = low;
-    window_ns = charge_ns;
+    window_ns = charge_ns - delta;
   endfunction
 
   // a cycle without a selection, in which the block time advanced by delta; a closed gate

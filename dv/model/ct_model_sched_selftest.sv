@@ -575,17 +575,18 @@ module ct_model_sched_selftest;
 
     // one frame of 8,192 ns: held for its wire time, then regained at the idle slope
     cbs = new(c);
-    cbs.select(8192);
+    cbs.select(8192, 3, 1'b1);
     check(cbs.credit == -longint'(c.send_slope) * 8192, "charged at the selection");
+    check(cbs.window_ns == 8189, "the selection cycle is the first part of the window");
     t = ns_to_credit(cbs, 1'b1, 1_000_000);
-    expected = 8192 + (longint'(c.send_slope) * 8192 + longint'(c.idle_slope) - 1) /
+    expected = 8189 + (longint'(c.send_slope) * 8192 + longint'(c.idle_slope) - 1) /
         longint'(c.idle_slope);
     check(t >= expected && t < expected + 4, $sformatf("recovered after %0d ns, expected %0d", t,
                                                        expected));
 
     // a closed gate freezes the credit, and the credit never passes the high limit
     cbs = new(c);
-    cbs.select(8192);
+    cbs.select(8192, 3, 1'b0);
     for (int i = 0; i < 10_000; i++) cbs.advance(3, 1'b1, 1'b0);
     check(cbs.credit == -longint'(c.send_slope) * 8192 + 0, "frozen while closed");
     cbs = new(c);
@@ -595,13 +596,13 @@ module ct_model_sched_selftest;
     // an empty queue keeps no positive credit and regains only up to zero
     cbs.advance(3, 1'b0, 1'b1);
     check(cbs.credit == 0, "positive credit dropped with an empty queue");
-    cbs.select(100);
+    cbs.select(100, 3, 1'b1);
     for (int i = 0; i < 100_000; i++) cbs.advance(3, 1'b0, 1'b1);
     check(cbs.credit == 0, "negative credit regained up to zero");
 
     // a frame chosen ahead of its gate keeps its window until the opening
     cbs = new(c);
-    cbs.select(8192);
+    cbs.select(8192, 3, 1'b0);
     for (int i = 0; i < 100; i++) cbs.advance(3, 1'b1, 1'b0);
     check(cbs.window_ns == 8192 && cbs.credit == -longint'(c.send_slope) * 8192,
           "window and credit stopped while closed");
@@ -624,12 +625,73 @@ module ct_model_sched_selftest;
 
     // the low limit and a time step
     cbs = new(c);
-    for (int i = 0; i < 4; i++) cbs.select(12_304);
+    for (int i = 0; i < 4; i++) cbs.select(12_304, 3, 1'b1);
     check(cbs.credit == -(longint'(c.lo_credit) <<< CBS_FRAC_W), "held at the low credit");
     expected = cbs.credit;
     cbs.window_ns = 0;
     cbs.advance(1000, 1'b1, 1'b1);
     check(cbs.credit == expected, "a time step counts no time");
+    cbs.select(12_304, 1000, 1'b1);
+    check(cbs.window_ns == 12_304, "a selection in the cycle of a time step keeps the whole window");
+  endtask
+
+  // Backlogged class on a 10G port, chosen 8 cycles after its credit is zero or more and never
+  // within 7 cycles of its last choice. The mean spacing of the choices must be W * P / I.
+  task automatic shaper_backlog_rate();
+    localparam longint PORT_BPS = 64'd10_000_000_000;
+    localparam longint MAX_FRAME_BITS = 8 * (1518 + 24);
+    localparam int unsigned FRAMES = 2_000;
+    localparam real TOLERANCE_NS = 0.05;
+    longint idle_bps[4] = '{64'd7_200_000_000, 64'd4_000_000_000, 64'd5_100_000_000,
+                            64'd5_000_000_000};
+    int frame_bytes[4] = '{61, 76, 67, 110};
+    real quoted_ns[4] = '{94.44, 200.00, 143.14, 216.00};
+    foreach (idle_bps[i]) begin
+      cbs_cfg_t c;
+      ct_cbs_shaper cbs;
+      longint charge_ns;
+      longint now_ns;
+      longint first_ns;
+      longint last_ns;
+      longint unsigned eligible;
+      longint unsigned last_select;
+      int unsigned chosen;
+      real expected;
+      real mean;
+      c = ct_cbs_shaper::settings(3'd5, idle_bps[i], PORT_BPS, MAX_FRAME_BITS, MAX_FRAME_BITS);
+      cbs = new(c);
+      charge_ns = ct_wire::frame_ns(frame_bytes[i], SPEED_10G);
+      expected = real'(charge_ns) * 10_485_760.0 / real'(c.idle_slope);
+      check(expected > quoted_ns[i] - 0.005 && expected < quoted_ns[i] + 0.005,
+            $sformatf("%0d bytes at I = %0d: W * P / I = %0.3f ns", frame_bytes[i], c.idle_slope,
+                      expected));
+      now_ns = 0;
+      eligible = 0;
+      last_select = 0;
+      chosen = 0;
+      first_ns = 0;
+      last_ns = 0;
+      for (longint unsigned k = 1; chosen < FRAMES; k++) begin
+        longint delta;
+        delta = (k % 8 == 0) ? 4 : 3;
+        now_ns += delta;
+        if (eligible != 0 && k >= eligible + 8 && (chosen == 0 || k >= last_select + 7)) begin
+          cbs.select(charge_ns, delta, 1'b1);
+          if (chosen == 0) first_ns = now_ns;
+          last_ns = now_ns;
+          last_select = k;
+          eligible = 0;
+          chosen++;
+          continue;
+        end
+        cbs.advance(delta, 1'b1, 1'b1);
+        if (eligible == 0 && cbs.credit >= 0) eligible = k;
+      end
+      mean = real'(last_ns - first_ns) / real'(FRAMES - 1);
+      check(mean > expected - TOLERANCE_NS && mean < expected + TOLERANCE_NS,
+            $sformatf("backlogged %0d bytes at I = %0d: one choice every %0.3f ns, expected %0.3f",
+                      frame_bytes[i], c.idle_slope, mean, expected));
+    end
   endtask
 
   initial begin
@@ -645,6 +707,7 @@ module ct_model_sched_selftest;
     hold_short_segments();
     cancel();
     shaper();
+    shaper_backlog_rate();
     if (failures == 0) $display("PASS sched model (%0d checks)", checks);
     else $display("FAIL sched model: %0d of %0d checks", failures, checks);
     $finish;

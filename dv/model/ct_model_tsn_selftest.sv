@@ -37,7 +37,8 @@ module ct_model_tsn_selftest;
     check(state.frame(params, 1, 10, -1, doubt), "first frame taken by TakeAny");
     check(!state.frame(params, 1, 10, -1, doubt), "duplicate discarded");
     check(state.frame(params, 1, 12, -1, doubt), "gap of two passes");
-    check(counts.lost == 2 && counts.out_of_order == 0, "bits 2 and 3 leave the history unseen");
+    check(counts.lost == 2 && counts.out_of_order == 1,
+          "a gap of two is out of order, and bits 2 and 3 leave the history unseen");
     check(state.frame(params, 1, 11, -1, doubt), "late frame in the history passes");
     check(!state.frame(params, 1, 11, -1, doubt), "late duplicate discarded");
     check(!state.frame(params, 1, 8, -1, doubt), "difference -4 is rogue at history 4");
@@ -45,7 +46,7 @@ module ct_model_tsn_selftest;
     check(!state.frame(params, 1, 16, -1, doubt), "difference +4 is rogue at history 4");
     check(state.frame(params, 1, 15, -1, doubt), "difference +3 passes");
     check(counts.passed == 5 && counts.discarded == 4 && counts.rogue == 2 &&
-          counts.out_of_order == 2 && counts.lost == 2,
+          counts.out_of_order == 4 && counts.lost == 2,
           $sformatf("passed %0d discarded %0d rogue %0d out of order %0d lost %0d", counts.passed,
                     counts.discarded, counts.rogue, counts.out_of_order, counts.lost));
     check(state.history == 32'b1001, "history after a shift of three");
@@ -54,6 +55,25 @@ module ct_model_tsn_selftest;
     check(!state.frame(params, 0, 0, -1, doubt) && counts.tagless == 1, "tagless discarded");
     params.take_no_seq = 1;
     check(state.frame(params, 0, 0, -1, doubt) && counts.tagless == 2, "tagless taken");
+
+    // a number two ahead of the last is out of order even though it passes
+    params = '0;
+    params.hist_len = 8;
+    counts = new();
+    state = new(counts);
+    check(state.frame(params, 1, 200, -1, doubt), "n");
+    check(state.frame(params, 1, 201, -1, doubt), "n + 1");
+    check(state.frame(params, 1, 203, -1, doubt), "n + 3");
+    check(counts.passed == 3 && counts.lost == 3 && counts.out_of_order == 1,
+          $sformatf("n, n + 1, n + 3: passed %0d lost %0d out of order %0d", counts.passed,
+                    counts.lost, counts.out_of_order));
+    check(state.frame(params, 1, 210, -1, doubt) && counts.out_of_order == 2 && counts.lost == 8,
+          "H - 1 ahead is out of order, with the clear bits 1 and 4 to 7 lost");
+    check(state.frame(params, 1, 209, -1, doubt) && counts.out_of_order == 3, "one behind");
+    check(!state.frame(params, 1, 209, -1, doubt) && counts.out_of_order == 3,
+          "duplicate of one behind");
+    check(state.frame(params, 1, 211, -1, doubt) && counts.out_of_order == 3 && counts.lost == 8,
+          "one ahead is in order");
 
     // rollover
     params = rcvy_params(0, 8);

@@ -549,7 +549,7 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     open = s.uncertain || s.gates[cfg.tc];
     if (k == selected[next]) begin
       result[next].credit_at_select = shaper.credit;
-      shaper.select(frames[next].wire_ns);
+      shaper.select(frames[next].wire_ns, block_time_of(k) - block_time_of(k - 1), open);
       next++;
       continue;
     end
@@ -795,6 +795,7 @@ function automatic cbs_choice_t cbs_next_choice(int unsigned port, int unsigned 
     if (k == flip_cycle + 1) shaper.retune(new_cfg);
     fits = cbs_fits(port, tc, charge_ns, k);
     opened = cbs_lead_opening(port, tc, k);
+    s = sched.segment(port, block_time_of(k - 1));
     if (choice.eligible != 0 && k >= choice.eligible + CBS_CHOICE_DELAY &&
         k >= last_select + CBS_SPACING &&
         (hurry || (fits && !(defer && block_time_of(k) >= opened)))) begin
@@ -811,10 +812,9 @@ function automatic cbs_choice_t cbs_next_choice(int unsigned port, int unsigned 
         choice.first = k + CBS_IDLE_START_MIN;
         choice.last = k + CBS_IDLE_START_MAX;
       end
-      shaper.select(charge_ns);
+      shaper.select(charge_ns, block_time_of(k) - block_time_of(k - 1), s.gates[tc]);
       return choice;
     end
-    s = sched.segment(port, block_time_of(k - 1));
     shaper.advance(block_time_of(k) - block_time_of(k - 1), 1'b1, s.gates[tc]);
     if (choice.eligible == 0 && shaper.credit >= 0) choice.eligible = k;
   end
