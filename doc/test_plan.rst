@@ -180,6 +180,11 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        2 cycles after an opening when chosen ahead of it, or 9 to 16 cycles after the
        cycle 8 past its credit reaching zero. A commit inside a window doubles the idle
        slope, and the new slopes count from the cycle after the flip
+   * - cbs_backlog_rate
+     - one class of a 10G port fed back to back from the other 10G port, at four idle slopes
+       and frame lengths. After the first 8 of 80 frames the mean spacing of the first beats
+       is within 0.5 ns of ``W * P / I`` (94.44, 200.00, 143.14 and 216.00 ns), every frame
+       is chosen with credit, and the frames and counters match the model (two seeds)
    * - gcl_commit_long_head
      - a 1,518-byte copy waiting behind a closed gate is the head at a commit to 5 us
        windows and a 500-byte maximum SDU. It is discarded within 1 us and counted in
@@ -233,6 +238,12 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
    * - rcvy_commit_in_flight
      - a copy whose first byte precedes the flip is discarded under the old state, and the
        first new-version frame is taken by the new state (DR-16)
+   * - rcvy_out_of_order_ahead
+     - vector recovery with histories of 8, 16 and 32, one copy at a time and across the
+       16-bit wrap. A number 2 or ``H - 1`` ahead counts ``out_of_order``, like one behind,
+       and its clear history bits count as ``lost``. A duplicate, a number one ahead and a
+       rogue number ``H`` ahead do not count ``out_of_order``. Every TBL_RCVY_CNT word is
+       compared with the model (two seeds with different numbers)
    * - frer_rtag_tshark
      - sequence generation, splitting, inserted, kept and removed R-TAGs, decoded by
        tshark from the output pcaps

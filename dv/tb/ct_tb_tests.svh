@@ -66,6 +66,8 @@
 `include "ct_test_drop_reasons_balance.sv"
 `include "ct_test_commit_random_load.sv"
 `include "ct_test_commit_random_all.sv"
+`include "ct_test_rcvy_out_of_order_ahead.sv"
+`include "ct_test_cbs_backlog_rate.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -135,6 +137,8 @@ task automatic run_test(input string name);
     "drop_reasons_balance": test_drop_reasons_balance();
     "commit_random_load": test_commit_random_load();
     "commit_random_all": test_commit_random_all();
+    "rcvy_out_of_order_ahead": test_rcvy_out_of_order_ahead();
+    "cbs_backlog_rate": test_cbs_backlog_rate();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
