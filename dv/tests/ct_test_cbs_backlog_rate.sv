@@ -1,12 +1,11 @@
 // Port 1 feeds one shaped class of port 0 back to back at 10G, faster than its idle slope, so the
 // class stays backlogged. Its first beats must come on average every W * P / I ns. The first
-// frames are left out while the backlog builds, and the mean over the remaining 71 intervals may
-// be off by 0.5 ns, which allows the 9 to 16 cycle start latency at both ends of the run.
+// 8 of 80 frames are left out while the backlog builds, and the mean over the remaining 71
+// intervals may be off by 0.5 ns, which allows the 9 to 16 cycle start latency at both ends.
 task automatic test_cbs_backlog_rate();
   localparam int unsigned PORT = 0;
   localparam int unsigned SOURCE = 1;
   localparam int unsigned SHAPER = 0;
-  localparam int unsigned FRAMES = 80;
   localparam int unsigned SETTLE_FRAMES = 8;
   localparam real TOLERANCE_NS = 0.5;
   localparam longint PORT_SLOPE = 10_485_760;
@@ -19,6 +18,7 @@ task automatic test_cbs_backlog_rate();
   longint port_bps;
   longint unsigned from_cycle;
   int unsigned tc;
+  int unsigned frames;
   int unsigned id[$];
 
   sched_start();
@@ -26,6 +26,7 @@ task automatic test_cbs_backlog_rate();
   cbs_checked_credits = 0;
   cbs_held_starts = 0;
   tc = $urandom_range(7, 1);
+  if (!$value$plusargs("frames=%d", frames)) frames = 80;
   port_bps = ct_wire::rate_mbps(sched.speed[PORT]) * 1_000_000;
   $display("shaper %0d on class %0d of port %0d", SHAPER, tc, PORT);
 
@@ -45,7 +46,7 @@ task automatic test_cbs_backlog_rate();
     wait_until_ns(sched_effective_ns + 1_000);
 
     id.delete();
-    for (int i = 0; i < int'(FRAMES); i++) begin
+    for (int i = 0; i < int'(frames); i++) begin
       id.push_back(sched_send(SOURCE, PORT, tc, COPY_BYTES[c] + VLAN_TAG_BYTES));
     end
     sched_drain(1_000_000);
@@ -64,10 +65,11 @@ task automatic test_cbs_backlog_rate();
     charge_ns = ct_wire::frame_ns(int'(COPY_BYTES[c]), sched.speed[PORT]);
     expected = real'(charge_ns) * real'(PORT_SLOPE) / real'(cfg.idle_slope);
     first_ns = block_time_of(sched_seen[id[SETTLE_FRAMES]].valid_cycle);
-    last_ns = block_time_of(sched_seen[id[FRAMES-1]].valid_cycle);
-    mean = real'(last_ns - first_ns) / real'(FRAMES - 1 - SETTLE_FRAMES);
-    $display("idle slope %0d, %0d bytes (W = %0d ns): first beats every %0.2f ns, expected %0.2f",
-             cfg.idle_slope, COPY_BYTES[c], charge_ns, mean, expected);
+    last_ns = block_time_of(sched_seen[id[frames-1]].valid_cycle);
+    mean = real'(last_ns - first_ns) / real'(frames - 1 - SETTLE_FRAMES);
+    $display("idle slope %0d, %0d bytes (W = %0d ns): %0d first beats every %0.2f ns, %s %0.2f",
+             cfg.idle_slope, COPY_BYTES[c], charge_ns, frames - SETTLE_FRAMES, mean, "expected",
+             expected);
     if (mean < expected - TOLERANCE_NS || mean > expected + TOLERANCE_NS) begin
       tb_error($sformatf("idle slope %0d, %0d bytes: first beats every %0.2f ns, expected %0.2f",
                          cfg.idle_slope, COPY_BYTES[c], mean, expected));

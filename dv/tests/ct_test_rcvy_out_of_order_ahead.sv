@@ -20,6 +20,8 @@ task automatic test_rcvy_out_of_order_ahead();
   start_dut();
   first = $urandom_range(65_535);
   base = $urandom_range(65_535);
+  $display("numbers from %0d on stream %0d and from %0d on stream %0d", first, SOURCE_STREAM,
+           base, WIDE_STREAM);
 
   // stream h, found by the talker's source address on VID 1
   config_entry = '0;
