@@ -165,7 +165,7 @@ walk, and ends in a 40-bit increment. The walk now registers its start, lead and
 before use, which this tree carries, but the whole design was not synthesized again after that or
 after the exact close. A generic Yosys synthesis of the transmit port alone (flattened, before technology
 mapping) gave 85,984 cells and 8,851 flip-flops before the exact close and 101,517 cells and 10,656
-flip-flops after it, most of the growth in the per-class stages of the far close, the saved front
+flip-flops on the tree that added it, most of the growth in the per-class stages of the far close, the saved front
 for a cancel, the two entry-0 results and the two extra window slots. The gate control list tables grow
 from 11,936 to 39,529 generic cells with the eight list checks, and their RAM words from 42 to 186 bits,
 which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one.
@@ -174,7 +174,7 @@ which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one
 
 Each line gives the issue and its reason.
 
-- A flow synthesis of the transmit port alone on this tree (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
+- A flow synthesis of the transmit port alone on the tree before the mends of the shaper's send window, the list engine's step during the list check and the egress underrun check (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
 - The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
 - A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
 - The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
