@@ -266,6 +266,17 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - random commits under full load that also write the port gate control lists, with
        every frame start and ``hold_o`` around each effective time checked on every port
        (target 4, four commits here)
+   * - gcl_step_during_check
+     - a forward step of 1 to 4 us while the list check of a written list of 256 entries
+       runs, on a 10G port that drains a backlog of 64-byte frames under a list opening every
+       class: the next frame starts within 9 cycles of the step cycle, or in the cycle after
+       the frame before it ends, every start passes the model's timeline, and the commit
+       flips at its effective time with COMMIT_STATUS reading 0x4 after the sync (two seeds)
+   * - egress_fast_mac_drain
+     - every MAC stalls while about 1,300 cells of express and preemptable frames queue, and
+       then takes a beat in every cycle on both streams, faster than line rate: no design
+       assertion fires, and every frame leaves whole and in flow order with the counters of
+       the model (two seeds)
 
 The scheduled traffic tests share ``dv/tests/ct_sched_common.svh``. A monitor on each
 egress port (``dv/tb/ct_tb_tx_monitor.sv``) stamps the cycle in which every first beat

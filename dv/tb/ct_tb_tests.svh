@@ -66,6 +66,8 @@
 `include "ct_test_drop_reasons_balance.sv"
 `include "ct_test_commit_random_load.sv"
 `include "ct_test_commit_random_all.sv"
+`include "ct_test_gcl_step_during_check.sv"
+`include "ct_test_egress_fast_mac_drain.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -135,6 +137,8 @@ task automatic run_test(input string name);
     "drop_reasons_balance": test_drop_reasons_balance();
     "commit_random_load": test_commit_random_load();
     "commit_random_all": test_commit_random_all();
+    "gcl_step_during_check": test_gcl_step_during_check();
+    "egress_fast_mac_drain": test_egress_fast_mac_drain();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

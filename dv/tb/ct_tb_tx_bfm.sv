@@ -156,7 +156,9 @@ module ct_tb_tx_bfm
       if (e_tvalid_i || p_tvalid_i) last_activity = cycle;
       e_take = e_tvalid_i && e_tready_o;
       p_take = p_tvalid_i && p_tready_o;
-      if (e_take && p_take) tb_error($sformatf("tx port %0d: two frames on the wire", PORT));
+      if (e_take && p_take && !tx_full_rate[PORT]) begin
+        tb_error($sformatf("tx port %0d: two frames on the wire", PORT));
+      end
       check_hold(EXPRESS, e_tvalid_i, e_tdata_i, e_tkeep_i, e_tlast_i, e_take);
       check_hold(PREEMPT, p_tvalid_i, p_tdata_i, p_tkeep_i, p_tlast_i, p_take);
       if (e_take) take_beat(EXPRESS, e_tdata_i, e_tkeep_i, e_tlast_i);
@@ -190,6 +192,14 @@ module ct_tb_tx_bfm
         end else if (stall_cycles == 0) begin
           p_grant = 1'b1;
         end
+      end
+
+      // At full rate express tready stays high and preemptable tready is high while no express
+      // frame is open, so both streams can take a beat in the same cycle. This pulls faster than
+      // any line rate on purpose.
+      if (tx_full_rate[PORT] && tx_backpressure_percent[PORT] == 0) begin
+        e_grant = 1'b1;
+        p_grant = frame[EXPRESS] == null;
       end
       e_grant_q <= e_grant;
       p_grant_q <= p_grant;
