@@ -11,12 +11,15 @@ task automatic test_gcl_step_during_check();
   localparam int unsigned ENTRIES = 256;
   localparam longint OLD_CYCLE_NS = 10_000;
   localparam longint COMMIT_AHEAD_NS = 150_000;
-  localparam int unsigned BACKLOG_CYCLES = 150;
+  localparam int unsigned BACKLOG_CYCLES = 600;
   localparam int unsigned STEP_AFTER_ARM = 60;
-  // The step blocks the checks made at its own block time and the five after it. A first beat
-  // in cycle m is checked against now(m - 3), so the first start it allows is 9 cycles after
-  // the step cycle.
-  localparam longint unsigned RESTART_CYCLES = 9;
+  // The step blocks starts and choices at its own block time and the five after it. A frame
+  // whose choice fell there is chosen 8 cycles after the block ends and starts at most 16
+  // cycles after its choice, so the first start comes within 30 cycles of the step cycle.
+  // The turnaround of a stream after a frame is not specified, so the frame ahead must end
+  // some cycles before that.
+  localparam longint unsigned RESTART_CYCLES = 6 + 8 + 16;
+  localparam longint unsigned STREAM_FREE_CYCLES = 8;
   // a frame counts as waiting only when its last beat arrived this long before the step
   localparam longint unsigned QUEUED_CYCLES = 256;
   localparam longint unsigned DRAIN_LIMIT = 40_000;
@@ -143,13 +146,15 @@ task automatic test_gcl_step_during_check();
     earlier = tx_events[PORT][next-1];
     later = tx_events[PORT][next];
     limit = step_cycle + RESTART_CYCLES;
-    if (earlier.last_cycle + 1 > limit) limit = earlier.last_cycle + 1;
     $display("around the step: frame %0d valid %0d to %0d, frame %0d valid %0d, limit %0d",
              earlier.id, earlier.valid_cycle, earlier.last_cycle, later.id, later.valid_cycle,
              limit);
     if (!sent_last_cycle.exists(later.id) ||
         sent_last_cycle[later.id] + QUEUED_CYCLES > step_cycle) begin
       tb_error($sformatf("frame %0d was not waiting at the step, so the test is void", later.id));
+    end else if (earlier.last_cycle + STREAM_FREE_CYCLES > limit) begin
+      tb_error($sformatf("frame %0d ended in cycle %0d, too late to judge the restart", earlier.id,
+                         earlier.last_cycle));
     end else if (later.valid_cycle > limit) begin
       tb_error($sformatf("no frame started from cycle %0d to %0d after a step in cycle %0d",
                          earlier.valid_cycle + 1, later.valid_cycle - 1, step_cycle));
