@@ -269,9 +269,10 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
    * - gcl_step_during_check
      - a forward step of 1 to 4 us while the list check of a written list of 256 entries
        runs, on a 10G port that drains a backlog of 64-byte frames under a list opening every
-       class: the next frame starts within 9 cycles of the step cycle, or in the cycle after
-       the frame before it ends, every start passes the model's timeline, and the commit
-       flips at its effective time with COMMIT_STATUS reading 0x4 after the sync (two seeds)
+       class: the next frame starts within 30 cycles of the step cycle (the six blocked
+       block times, the choice and the start after it), every start passes the model's
+       timeline, and the commit flips at its effective time with COMMIT_STATUS reading 0x4
+       after the sync (two seeds)
    * - egress_fast_mac_drain
      - every MAC stalls while about 1,300 cells of express and preemptable frames queue, and
        then takes a beat in every cycle on both streams, faster than line rate: no design
