@@ -12,7 +12,9 @@ task automatic test_gcl_step_during_check();
   localparam longint OLD_CYCLE_NS = 10_000;
   localparam longint COMMIT_AHEAD_NS = 150_000;
   localparam int unsigned BACKLOG_CYCLES = 600;
+  // the step lands at a different point of a frame on each seed
   localparam int unsigned STEP_AFTER_ARM = 60;
+  localparam int unsigned STEP_SPREAD = 21;
   // The step blocks starts and choices at its own block time and the five after it. A frame
   // whose choice fell there is chosen 8 cycles after the block ends and starts at most 16
   // cycles after its choice, so the first start comes within 30 cycles of the step cycle.
@@ -86,7 +88,7 @@ task automatic test_gcl_step_during_check();
   u_apb.write_ok(REG_COMMIT_CYCLE, 32'd0);
   u_apb.write_ok(REG_COMMIT_CTRL, 32'h1);
   arm_cycle = cycle;
-  wait_cycles(STEP_AFTER_ARM);
+  wait_cycles(STEP_AFTER_ARM + $urandom_range(STEP_SPREAD));
   step_delta = longint'($urandom_range(4_000, 1_000));
   u_ptp.jump(TIME_W'(step_delta));
   sched_time_step(step_cycle, step_ns);
