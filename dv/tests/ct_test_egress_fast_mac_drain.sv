@@ -1,7 +1,7 @@
-// Every MAC holds tready low while the queues fill with mixed frames of express and preemptable
-// classes, then pulls a beat in every cycle on both streams. The MACs run faster than line
-// rate, which the design must tolerate: its assertions hold, and every frame leaves whole and
-// in flow order with the counters the model predicts.
+// Every MAC holds tready low while the queues fill with frames of express and preemptable
+// classes, and then takes a beat in every cycle on both streams. That is faster than line rate,
+// and the design may leave gaps, but its assertions must hold and every frame must leave whole
+// and in flow order with the counters the model predicts.
 task automatic test_egress_fast_mac_drain();
   localparam vid_t VID = 1;
   localparam logic [NUM_TC-1:0] PREEMPTABLE = 8'h0f;

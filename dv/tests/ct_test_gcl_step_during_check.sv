@@ -1,8 +1,7 @@
-// Port 0 runs one entry that opens every class and drains a backlog of 64-byte frames while a
-// list of 256 short entries is checked for it. The PTP time steps forward by 1 to 4 us during
-// the check, which leaves the commit pending only once the check ends. Frames must start again
-// within the cycles the step blocks, the commit must complete at its effective time, and every
-// frame must leave as the model predicts.
+// Port 0 drains a backlog under one entry that opens every class while a written list of 256
+// entries is checked for it, and the PTP time steps forward by 1 to 4 us during the check. The
+// commit counts as pending only once the check ends, so frames must start again right after the
+// step, and the commit must still complete at its effective time.
 task automatic test_gcl_step_during_check();
   localparam int unsigned PORT = 0;
   localparam int unsigned SOURCE = 1;
