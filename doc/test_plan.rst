@@ -269,7 +269,8 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
    * - gcl_step_during_check
      - a forward step of 1 to 4 us while the list check of a written list of 256 entries
        runs, on a 10G port that drains a backlog of 64-byte frames under a list opening every
-       class: the next frame starts within 30 cycles of the step cycle (the six blocked
+       class, with an admin READ of the list that waits for the check to show the step came
+       during it: the next frame starts within 30 cycles of the step cycle (the six blocked
        block times, the choice and the start after it), every start passes the model's
        timeline, and the commit flips at its effective time with COMMIT_STATUS reading 0x4
        after the sync (two seeds)
