@@ -68,6 +68,8 @@
 `include "ct_test_commit_random_all.sv"
 `include "ct_test_rcvy_out_of_order_ahead.sv"
 `include "ct_test_cbs_backlog_rate.sv"
+`include "ct_test_gcl_step_during_check.sv"
+`include "ct_test_egress_fast_mac_drain.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -139,6 +141,8 @@ task automatic run_test(input string name);
     "commit_random_all": test_commit_random_all();
     "rcvy_out_of_order_ahead": test_rcvy_out_of_order_ahead();
     "cbs_backlog_rate": test_cbs_backlog_rate();
+    "gcl_step_during_check": test_gcl_step_during_check();
+    "egress_fast_mac_drain": test_egress_fast_mac_drain();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
