@@ -178,7 +178,7 @@ Each line gives the issue and its reason.
 - The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
 - A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
 - The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
-- No top-level test steps the block time while a list check runs, so the hold of a port whose flip waits for its check is tested only in the list engine's unit testbench.
+- The top-level test of a time step during a list check (`gcl_step_during_check`) keeps every class open across the resume time and the effective time, so none of its starts is judged against a close, and its flip does not wait for the check. It allows the first start up to 30 cycles after the step, where the specification gives 5, because the specification gives no turnaround time between frames on a stream. The hold of a port whose flip waits for its check is tested only in the list engine's unit testbench.
 - The commit that the list check refuses stays armed for up to 800 cycles, so software that polls COMMIT_STATUS right after an ARM sees it armed before it sees the refusal.
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - The top-level shaper tests other than `cbs_credit_replay` bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. `cbs_credit_replay` predicts the start of a frame chosen ahead of its gate's opening to the cycle, and checks a frame chosen inside a window only against the 9 to 16 cycles that the specification gives. It covers one 1G port and one seed.
