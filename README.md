@@ -86,7 +86,7 @@ tree, the line says so.
 | scheduled start after gate opening | 80 openings on port 5 (and on port 0 in one extra run), each frame started exactly 2 cycles after its opening (unit testbench); at the top level, seed 1, every first frame started at most 2 cycles after its opening in `gcl_gate_open_start` (39 openings, two list cycles), `gcl_commit_all_ports` (24) and `gcl_time_step_forward` (16) | at most 2 cycles | `make test` (`dv/unit/tx`, test `openings`, and the three top-level tests) |
 | 200 random commits under full load, changing stream tables, filters, gate bindings and schedules, meters, recovery parameters, VLAN sets, forwarding masks and priority maps (`commit_random_load`, seed 1) | passed, 182,442 frames, 92,915 copies matched and 0 unexpected, every anchor stream complete | each change in the cycle of its effective time, no loss or duplication on unchanged streams | `make target-commit` |
 | the same with new port gate control lists on one to eight ports at every commit (`commit_random_all`, seed 1) | passed, 197,098 frames, 1,083 list changes, 101,085 frame starts checked against the lists, `hold_o` compared in 3,087,360 cycles within 3 us of the effective times, 0 unexpected | as above | `make target-commit` |
-| line and branch coverage of `rtl/` | 98.8% of lines (2,768 of 2,803) and 96.3% of branches (551 of 572), from all seven unit testbenches and all 75 top-level runs of `dv/tests/tests.list` on the RTL of commit 517c074. No file is below 91% of lines. Five files are below 90% of branches: `ct_cfg_port` (84.1%), `ct_gcl_window` (86.7%), `ct_rcvy` (88.2%), `ct_gcl_check` (88.9%) and `ct_gcl_far` (88.9%). 85 of 87 cover points are hit, so `make coverage` fails (see known issues) | 90% of lines and of branches, every cover point hit | `make test COVERAGE=1` and `make coverage` |
+| line and branch coverage of `rtl/` | 98.8% of lines (2,774 of 2,809) and 96.3% of branches (553 of 574), from all seven unit testbenches and 71 of the 75 top-level runs of `dv/tests/tests.list`, on the tree with the mended recovery count, list engine and egress check but before the appended shaper window and the four new top-level tests (four recovery runs failed there on the reference model's old out-of-order count and left no data). No file is below 91% of lines. Five files are below 90% of branches: `ct_cfg_port` (84.1%), `ct_gcl_window` (86.7%), `ct_rcvy` (88.2%), `ct_gcl_check` (88.9%) and `ct_gcl_far` (88.9%). 87 of 89 cover points are hit, so `make coverage` fails (see known issues) | 90% of lines and of branches, every cover point hit | `make test COVERAGE=1` and `make coverage` |
 | formal proofs | all six pass in 43 s of wall time with two at a time, on a machine shared at a load average of about 18: recovery step (vector and match, history 32, rollover, reset timeout and latent error; k-induction, 11 s), commit engine (effective time, flip once, none after a cancel, at an 8-bit block time; k-induction, 13 s), release of multicast copies and discarded heads at 8 cells, each frame freed once and within 19 ready cycles of its last copy (k-induction, 12 s), the shared FIFO (pdr, 9 s), the round-robin arbiter's grant bound (pdr, 3 s), and the free list at 8 cells (bounded to 10 cycles, 32 s) | every proof passes, a bounded one states its depth | `make formal` |
 | Murphi model checks of sequence recovery | all eight checks pass (the protocol and pipeline models and six planted counterexamples); the protocol model took 166 s (3,974,360 states) and the pipeline model 251 s (946,269 states), side by side on an otherwise idle machine, 256 s of wall time in all | each model under five minutes | `make model` |
 | stream identification capacity | 1,024 random keys, IPv6 included, all insert; the first refusal came between 1,640 and 1,734 keys | 1,024 streams | `make test` (`dr4_sid_capacity` and the lookup unit testbench) |
