@@ -381,18 +381,32 @@ module ct_cbs
                (mode6_q[s] == MODE_CHARGE) |-> ($signed(credit_d[s]) >= $signed(limit6_q[s])))
     `CT_ASSERT(a_credit_range, ($signed(credit_q[s]) < $signed(CREDIT_BOUND)) && ($signed(
                credit_q[s]) > -$signed(CREDIT_BOUND)))
-    `CT_ASSERT(a_window_range,
-               (enable2_q[s] && !restart2_q[s] && selected) |=> (window_q[s] >= $past(
-                   window_q[s]
-               )) && (window_q[s] >= $past(
-                   window_charged
-               )) && (SUM_W'(window_q[s]) <= $past(
-                   window_sum
-               )))
     `CT_ASSERT(a_window_stops_when_closed,
                (enable2_q[s] && !restart2_q[s] && !selected && !open) |=> $stable(window_q[s]))
     `CT_ASSERT(a_charged_window_no_wrap,
                selected |-> (wire2_q >= win_t'(adv2_q)) && (window_appended >= window_q[s]))
+
+`ifndef SYNTHESIS
+    // a selection leaves a window between the larger part and the sum of both
+    logic appended_q;
+    win_t floor_q;
+    logic [SUM_W-1:0] ceiling_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        appended_q <= 1'b0;
+        floor_q <= '0;
+        ceiling_q <= '0;
+      end else begin
+        appended_q <= enable2_q[s] && !restart2_q[s] && selected;
+        floor_q <= (window_q[s] > window_charged) ? window_q[s] : window_charged;
+        ceiling_q <= window_sum;
+      end
+    end
+
+    `CT_ASSERT(a_window_range,
+               appended_q |-> (window_q[s] >= floor_q) && (SUM_W'(window_q[s]) <= ceiling_q))
+`endif
   end
 
   always_comb begin
