@@ -344,8 +344,9 @@ module tb_cbs;
 
   // A backlogged class whose choice is held off for a random number of cycles each time it
   // becomes eligible. A long hold leaves credit for a second frame, and a short hold after it
-  // picks that frame while the first one is still on the wire. The period is held to the same
-  // limit as test_period.
+  // picks that frame while the first one is still on the wire. The window and credit left at
+  // the last selection can move it by up to three windows and one hold, which is allowed once
+  // on top of the limit per frame of test_period.
   task automatic test_late(int tc, longint idle_units, int length, int frames);
     longint frame_ns;
     longint port_units;
@@ -378,7 +379,7 @@ module tb_cbs;
     first = 0;
     last = 0;
     limit = cycle + 2 * longint'(frames) * (frame_ns * port_units * 1000 / (idle_units * 3125)
-        + late_cycles + 20) + 1000;
+        + late_cycles + 4) + 1000;
     while (count <= frames && cycle < limit) begin
       sel_valid = 1'b0;
       sel_tc = tc_t'(tc);
@@ -386,7 +387,7 @@ module tb_cbs;
       if (eligible[tc]) begin
         if (hold < 0) begin
           hold = ($urandom_range(1) == 0) ? $urandom_range(0, 2) :
-              $urandom_range(late_cycles, late_cycles + 20);
+              $urandom_range(late_cycles, late_cycles + 4);
         end
         if (hold == 0) begin
           sel_valid = 1'b1;
@@ -406,7 +407,8 @@ module tb_cbs;
     backlog = '0;
 
     error = (last - first) * idle_units - longint'(count - 1) * frame_ns * port_units * 1000;
-    allowed = longint'(count - 1) * idle_units * 3125 / 16;
+    allowed = longint'(count - 1) * idle_units * 3125 / 16
+        + (3 * frame_ns * 1000 + longint'(late_cycles + 4) * 3125) * idle_units;
     if (count <= frames) begin
       fail($sformatf("late: only %0d of %0d frames selected", count, frames + 1));
     end else if (overlaps < frames / 10) begin
@@ -684,7 +686,7 @@ module tb_cbs;
     test_period(3, 5 * ONE_BIT, 111, 800);
     speed = SPEED_2G5;
     test_period(6, 9 * rate_units(SPEED_2G5) / 10, 60, 800);
-    test_late(2, 9 * rate_units(SPEED_2G5) / 10, 60, 800);
+    test_late(2, 9 * rate_units(SPEED_2G5) / 10, 60, 2000);
     speed = SPEED_10G;
     test_late(4, 7_549_747, 61, 1000);
     speed = SPEED_100M;
