@@ -24,7 +24,6 @@ module ct_cbs
 
   localparam int unsigned ADV_W = 5;
   localparam int unsigned WIN_W = WIRE_NS_W;
-  localparam int unsigned SUM_W = WIN_W + 1;
   localparam int unsigned SPLIT = 10;
   localparam int unsigned INC_W = CBS_SLOPE_W + ADV_W;
   localparam int unsigned PROD_LO_W = CBS_SLOPE_W + SPLIT;
@@ -200,14 +199,12 @@ module ct_cbs
   end
 
   for (genvar s = 0; s < NUM_SHAPERS; s++) begin : g_shaper
-    tc_t tc;
+    tc_t  tc;
     logic selected;
     logic open;
     win_t sent;
     win_t window_next;
     win_t window_charged;
-    logic [SUM_W-1:0] window_sum;
-    win_t window_appended;
     adv_t idle;
 
     assign tc = tc2_q[s];
@@ -227,10 +224,6 @@ module ct_cbs
 
     // the advance of the selection cycle is the first part of the window
     assign window_charged = open ? wire2_q - win_t'(adv2_q) : wire2_q;
-
-    // a frame chosen while the window runs is sent after it
-    assign window_sum = SUM_W'(window_q[s]) + SUM_W'(window_charged);
-    assign window_appended = window_sum[WIN_W] ? '1 : window_sum[WIN_W-1:0];
 
     // rules of one cycle, before the credit is known
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,7 +245,7 @@ module ct_cbs
           window_q[s] <= '0;
           mode3_q[s]  <= restart2_q[s] ? MODE_RESTART : MODE_HOLD;
         end else if (selected) begin
-          window_q[s] <= window_appended;
+          window_q[s] <= window_charged;
           mode3_q[s]  <= MODE_CHARGE;
         end else begin
           window_q[s] <= window_next;
@@ -381,32 +374,10 @@ module ct_cbs
                (mode6_q[s] == MODE_CHARGE) |-> ($signed(credit_d[s]) >= $signed(limit6_q[s])))
     `CT_ASSERT(a_credit_range, ($signed(credit_q[s]) < $signed(CREDIT_BOUND)) && ($signed(
                credit_q[s]) > -$signed(CREDIT_BOUND)))
+    `CT_ASSERT(a_window_range, window_q[s] <= win_t'(wire_ns(len_t'('1), SPEED_100M)))
     `CT_ASSERT(a_window_stops_when_closed,
                (enable2_q[s] && !restart2_q[s] && !selected && !open) |=> $stable(window_q[s]))
-    `CT_ASSERT(a_charged_window_no_wrap,
-               selected |-> (wire2_q >= win_t'(adv2_q)) && (window_appended >= window_q[s]))
-
-`ifndef SYNTHESIS
-    // a selection leaves a window between the larger part and the sum of both
-    logic appended_q;
-    win_t floor_q;
-    logic [SUM_W-1:0] ceiling_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        appended_q <= 1'b0;
-        floor_q <= '0;
-        ceiling_q <= '0;
-      end else begin
-        appended_q <= enable2_q[s] && !restart2_q[s] && selected;
-        floor_q <= (window_q[s] > window_charged) ? window_q[s] : window_charged;
-        ceiling_q <= window_sum;
-      end
-    end
-
-    `CT_ASSERT(a_window_range,
-               appended_q |-> (window_q[s] >= floor_q) && (SUM_W'(window_q[s]) <= ceiling_q))
-`endif
+    `CT_ASSERT(a_charged_window_no_wrap, selected |-> (wire2_q >= win_t'(adv2_q)))
   end
 
   always_comb begin

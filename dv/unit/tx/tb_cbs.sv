@@ -6,7 +6,6 @@ module tb_cbs;
   localparam int unsigned BLOCK = 6;
   localparam int unsigned HISTORY = 64;
   localparam longint ONE_BIT = longint'(1) << CBS_FRAC_W;
-  localparam longint WINDOW_MAX = 524_287;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -123,11 +122,8 @@ module tb_cbs;
       if (sel_valid && int'(sel_tc) == tc) begin
         model_credit[s] = max_of(
             model_credit[s] - longint'(cfg[s].send_slope) * wire_time(int'(sel_len), speed), low);
-        // the advance of the selection cycle is the first part of the window, and a frame
-        // chosen before the window has run out is sent after it
-        model_window[s] = min_of(
-            model_window[s] + wire_time(int'(sel_len), speed) - (gate[tc] ? advance : 0),
-            WINDOW_MAX);
+        // the advance of the selection cycle is the first part of the window
+        model_window[s] = wire_time(int'(sel_len), speed) - (gate[tc] ? advance : 0);
         continue;
       end
       // a closed gate stops the window and the idle time alike
@@ -342,142 +338,6 @@ module tb_cbs;
     end
   endtask
 
-  // A backlogged class whose choice is held off for a random number of cycles each time it
-  // becomes eligible. A long hold leaves credit for a second frame, and a short hold after it
-  // picks that frame while the first one is still on the wire. The window and credit left at
-  // the last selection can move it by up to three windows and one hold, which is allowed once
-  // on top of the limit per frame of test_period.
-  task automatic test_late(int tc, longint idle_units, int length, int frames);
-    longint frame_ns;
-    longint port_units;
-    longint first;
-    longint last;
-    longint limit;
-    longint error;
-    longint allowed;
-    int count;
-    int overlaps;
-    int hold;
-    int late_cycles;
-    cbs_cfg_t [NUM_SHAPERS-1:0] next;
-    frame_ns = wire_time(length, speed);
-    port_units = rate_units(speed);
-    next = '0;
-    next[0] = shaper(tc, idle_units, speed,
-                     int'((12_336 * idle_units + port_units - 1) / port_units),
-                     int'((12_336 * (port_units - idle_units) + port_units - 1) / port_units));
-    reconfigure(next);
-
-    // a hold of late_cycles or more lets the credit pass S * W
-    late_cycles = int'(longint'(next[0].send_slope) * frame_ns * 1000 / (idle_units * 3125)) + 2;
-    gate = '1;
-    backlog = '0;
-    backlog[tc] = 1'b1;
-    count = 0;
-    overlaps = 0;
-    hold = -1;
-    first = 0;
-    last = 0;
-    limit = cycle + 2 * longint'(frames) * (frame_ns * port_units * 1000 / (idle_units * 3125)
-        + late_cycles + 4) + 1000;
-    while (count <= frames && cycle < limit) begin
-      sel_valid = 1'b0;
-      sel_tc = tc_t'(tc);
-      sel_len = len_t'(length);
-      if (eligible[tc]) begin
-        if (hold < 0) begin
-          hold = ($urandom_range(1) == 0) ? $urandom_range(0, 2) :
-              $urandom_range(late_cycles, late_cycles + 4);
-        end
-        if (hold == 0) begin
-          sel_valid = 1'b1;
-          hold = -1;
-          if (model_window[0] > 0) overlaps++;
-          if (count == 0) first = picoseconds;
-          last = picoseconds;
-          count++;
-        end else begin
-          hold--;
-        end
-      end
-      tick_time();
-      step();
-    end
-    sel_valid = 1'b0;
-    backlog = '0;
-
-    error = (last - first) * idle_units - longint'(count - 1) * frame_ns * port_units * 1000;
-    allowed = longint'(count - 1) * idle_units * 3125 / 16
-        + (3 * frame_ns * 1000 + longint'(late_cycles + 4) * 3125) * idle_units;
-    if (count <= frames) begin
-      fail($sformatf("late: only %0d of %0d frames selected", count, frames + 1));
-    end else if (overlaps < frames / 10) begin
-      fail($sformatf("late: only %0d of %0d frames chosen while a window ran", overlaps, count));
-    end else if (error > allowed || error < -allowed) begin
-      fail($sformatf("late: %0d frames of %0d ns at I %0d took %0.3f ns each, rule %0.3f ns",
-                     count - 1, frame_ns, idle_units,
-                     real'(last - first) / 1000.0 / real'(count - 1),
-                     real'(frame_ns * port_units) / real'(idle_units)));
-    end
-    $display("late class %0d speed %0d: %0d frames, %0d in a window, %0.3f ns each, rule %0.3f ns",
-             tc, speed, count - 1, overlaps, real'(last - first) / 1000.0 / real'(count - 1),
-             real'(frame_ns * port_units) / real'(idle_units));
-    repeat (2 * LAG) begin
-      tick_time();
-      step();
-    end
-  endtask
-
-  // Three frames of the longest length at 100M chosen back to back add up to a window past
-  // 524,287 ns, which must saturate. The credit is compared every cycle until the window has
-  // run out and the credit is positive again.
-  task automatic test_saturate(int tc);
-    longint idle_units;
-    longint peak;
-    int picks;
-    cbs_cfg_t [NUM_SHAPERS-1:0] next;
-    idle_units = 9 * rate_units(speed) / 10;
-    next = '0;
-    next[0] = shaper(tc, idle_units, speed, 7_000, 200_000);
-    reconfigure(next);
-    gate = '1;
-    backlog = '0;
-    backlog[tc] = 1'b1;
-    repeat (int'(7_000 * ONE_BIT * 1000 / (idle_units * 3125)) + 50) begin
-      tick_time();
-      step();
-    end
-    picks = 0;
-    peak = 0;
-    repeat (3 * (BLOCK + 2)) begin
-      sel_valid = eligible[tc] && picks < 3;
-      sel_tc = tc_t'(tc);
-      sel_len = len_t'('1);
-      if (sel_valid) picks++;
-      tick_time();
-      step();
-      peak = max_of(peak, model_window[0]);
-    end
-    sel_valid = 1'b0;
-    repeat (int'(WINDOW_MAX * 1000 / 3125) + 15_000) begin
-      tick_time();
-      step();
-    end
-    if (picks != 3 || peak != WINDOW_MAX) begin
-      fail($sformatf("saturate: %0d frames, window peak %0d ns", picks, peak));
-    end
-    if (model_window[0] != 0 || model_credit[0] <= 0) begin
-      fail($sformatf("saturate: window %0d ns, credit %0d after the run", model_window[0],
-                     model_credit[0]));
-    end
-    $display("saturate class %0d: %0d frames, window peak %0d ns", tc, picks, peak);
-    backlog = '0;
-    repeat (2 * LAG) begin
-      tick_time();
-      step();
-    end
-  endtask
-
   // a class held back until its credit reaches the high limit then sends a burst of
   // floor(H / (S * W)) + 1 frames back to back
   task automatic test_burst(int tc, longint idle_units, int length, int hi_bits);
@@ -686,12 +546,6 @@ module tb_cbs;
     test_period(3, 5 * ONE_BIT, 111, 800);
     speed = SPEED_2G5;
     test_period(6, 9 * rate_units(SPEED_2G5) / 10, 60, 800);
-    test_late(2, 9 * rate_units(SPEED_2G5) / 10, 60, 2000);
-    speed = SPEED_10G;
-    test_late(4, 7_549_747, 61, 1000);
-    speed = SPEED_100M;
-    test_saturate(5);
-    speed = SPEED_2G5;
     test_burst(3, ONE_BIT / 2, 300, 12_000);
     speed = SPEED_1G;
     test_burst(6, ONE_BIT / 10, 1500, 40_000);
