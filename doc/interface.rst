@@ -1529,10 +1529,9 @@ when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). Th
 cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 
 1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
-   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``min(Wr + W - d, 524,287)`` while gate ``c``
-   is open, or ``min(Wr + W, 524,287)`` while it is closed. The advance of the selection
-   cycle is thus the first part of the window, and the window of a frame chosen before
-   that of the previous frame has run out follows it. Nothing else changes in that cycle.
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W - d`` while gate ``c`` is open, or ``W``
+   while it is closed, so the advance of the selection cycle is the first part of the
+   window. Nothing else changes in that cycle.
 2. Otherwise, while gate ``c`` is open, the advance is split between the send window and
    idle time: ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds
    count as idle. While gate ``c`` is closed, ``Wr`` is unchanged and ``a = 0``.
@@ -1556,7 +1555,7 @@ Rule 1 spends the credit of the whole frame at the selection and rule 2 holds th
 during the frame's wire time, so the credit after the window equals that of the continuous
 model of 8.6.8.2, in which credit falls at the send slope while the frame is sent. A class
 with enough credit for two frames can therefore have its second frame chosen right after
-the first and sent back to back, with the two windows end to end. The window also stands for the time the frame waits
+the first and sent back to back. The window also stands for the time the frame waits
 behind another frame of its stream, so a frame chosen while its stream is busy starts
 accruing credit again before its own transmission has ended.
 
