@@ -182,9 +182,10 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        slope, and the new slopes count from the cycle after the flip
    * - cbs_backlog_rate
      - one class of a 10G port fed back to back from the other 10G port, at four idle slopes
-       and frame lengths. After the first 8 of 80 frames the mean spacing of the first beats
-       is within 0.5 ns of ``W * P / I`` (94.44, 200.00, 143.14 and 216.00 ns), every frame
-       is chosen with credit, and the frames and counters match the model (two seeds)
+       and frame lengths. After the first 8 of 400 frames the mean spacing of the first
+       beats is within 0.26 ns of ``W * P / I`` (94.44, 200.00, 143.14 and 216.00 ns), which
+       is twice the 16-cycle start bound over the 391 intervals. Every frame is chosen with
+       credit, and the frames and counters match the model (two seeds)
    * - gcl_commit_long_head
      - a 1,518-byte copy waiting behind a closed gate is the head at a commit to 5 us
        windows and a 500-byte maximum SDU. It is discarded within 1 us and counted in

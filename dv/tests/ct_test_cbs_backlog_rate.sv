@@ -1,13 +1,15 @@
 // Port 1 feeds one shaped class of port 0 back to back at 10G, faster than its idle slope, so the
-// class stays backlogged. Its first beats must come on average every W * P / I ns. The first
-// 8 of 80 frames are left out while the backlog builds, and the mean over the remaining 71
-// intervals may be off by 0.5 ns, which allows the 9 to 16 cycle start latency at both ends.
+// class stays backlogged, and its first beats must come on average every W * P / I ns. The first
+// 8 frames are left out while the backlog builds. Each first beat lies within 16 cycles of the
+// start its credit gives, so the mean over N intervals may be off by 32 cycles (100 ns) over N,
+// 0.26 ns for the default 400 frames. That is well below the 3.125 ns of a shaper that is a cycle
+// out on every frame and the 0.55 ns of one that lets a second window replace the first.
 task automatic test_cbs_backlog_rate();
   localparam int unsigned PORT = 0;
   localparam int unsigned SOURCE = 1;
   localparam int unsigned SHAPER = 0;
   localparam int unsigned SETTLE_FRAMES = 8;
-  localparam real TOLERANCE_NS = 0.5;
+  localparam real CYCLE_NS = 3.125;
   localparam longint PORT_SLOPE = 10_485_760;
   localparam longint MAX_FRAME_BITS = 8 * (1518 + 24);
   localparam int unsigned CASES = 4;
@@ -19,6 +21,8 @@ task automatic test_cbs_backlog_rate();
   longint unsigned from_cycle;
   int unsigned tc;
   int unsigned frames;
+  int unsigned intervals;
+  real tolerance;
   int unsigned id[$];
 
   sched_start();
@@ -26,7 +30,14 @@ task automatic test_cbs_backlog_rate();
   cbs_checked_credits = 0;
   cbs_held_starts = 0;
   tc = $urandom_range(7, 1);
-  if (!$value$plusargs("frames=%d", frames)) frames = 80;
+  if (!$value$plusargs("frames=%d", frames)) frames = 400;
+  intervals = (frames > SETTLE_FRAMES + 1) ? frames - SETTLE_FRAMES - 1 : 1;
+  tolerance = 2.0 * real'(CBS_START_SLACK) * CYCLE_NS / real'(intervals);
+  $display("%0d frames, mean within %0.3f ns", frames, tolerance);
+  if (tolerance >= CYCLE_NS) begin
+    tb_error($sformatf("%0d frames allow %0.3f ns, which misses a cycle a frame", frames,
+                       tolerance));
+  end
   port_bps = ct_wire::rate_mbps(sched.speed[PORT]) * 1_000_000;
   $display("shaper %0d on class %0d of port %0d", SHAPER, tc, PORT);
 
@@ -66,12 +77,12 @@ task automatic test_cbs_backlog_rate();
     expected = real'(charge_ns) * real'(PORT_SLOPE) / real'(cfg.idle_slope);
     first_ns = block_time_of(sched_seen[id[SETTLE_FRAMES]].valid_cycle);
     last_ns = block_time_of(sched_seen[id[frames-1]].valid_cycle);
-    mean = real'(last_ns - first_ns) / real'(frames - 1 - SETTLE_FRAMES);
-    $display("idle slope %0d, %0d bytes (W = %0d ns): %0d first beats every %0.2f ns, %s %0.2f",
+    mean = real'(last_ns - first_ns) / real'(intervals);
+    $display("idle slope %0d, %0d bytes (W = %0d ns): %0d first beats every %0.3f ns, %s %0.3f",
              cfg.idle_slope, COPY_BYTES[c], charge_ns, frames - SETTLE_FRAMES, mean, "expected",
              expected);
-    if (mean < expected - TOLERANCE_NS || mean > expected + TOLERANCE_NS) begin
-      tb_error($sformatf("idle slope %0d, %0d bytes: first beats every %0.2f ns, expected %0.2f",
+    if (mean < expected - tolerance || mean > expected + tolerance) begin
+      tb_error($sformatf("idle slope %0d, %0d bytes: first beats every %0.3f ns, expected %0.3f",
                          cfg.idle_slope, COPY_BYTES[c], mean, expected));
     end
 
