@@ -374,10 +374,7 @@ seeds.
        credit rules over random gates, queues, selections, lengths, speeds and time steps,
        the rate of a backlogged class at three speeds against ``W * P / I``, its period
        over 800 to 1,000 frames at 10G and 2.5G against ``W * P / I`` within 195 ps a frame
-       in exact integers (``test_period``), the same with choices held off at random so
-       that the next frame is chosen while the window runs (``test_late``), three longest
-       frames at 100M chosen back to back up to the window's limit (``test_saturate``), the
-       burst
+       in exact integers (``test_period``), the burst
        after the credit reaches the high limit, and new slopes, limits and speeds committed
        under load while a charge is in the pipeline, compared every cycle around the flip
        (``flip``)
