@@ -181,6 +181,7 @@ Each line gives the issue and its reason.
 - The top-level test of a time step during a list check (`gcl_step_during_check`) keeps every class open across the resume time and the effective time, so none of its starts is judged against a close, and its flip does not wait for the check. It allows the first start up to 30 cycles after the step, where the specification gives 5, because the specification gives no turnaround time between frames on a stream. The hold of a port whose flip waits for its check is tested only in the list engine's unit testbench.
 - The commit that the list check refuses stays armed for up to 800 cycles, so software that polls COMMIT_STATUS right after an ARM sees it armed before it sees the refusal.
 - A backlogged shaped class whose frame is chosen late, while the send window of its previous frame still runs, loses the rest of that window, because rule 1 of the credit rules replaces the window with the new frame's wire time. The class then counts that time as idle and runs above its idle slope, and `cbs_backlog_rate` (a known failure) measures 93.78 ns between first beats against the 94.44 ns of `W * P / I` for 61-byte frames at 7.2 Gb/s on a 10G port. Appending the new window to the running one met the rate in that test and in the shaper unit testbench, but `cbs_burst` then failed its check that a class with credit is not passed over, which takes the latest choice of a frame chosen behind a busy stream as its lowest credit, while an earlier choice of the frame before stops the credit sooner. That mend is therefore not in this tree.
+- `cbs_burst` on seed 2, which is not in the test list, fails its check that a class with credit is not passed over (frame 69 of class 6 behind class 0 from cycle 48,700), with this tree's shaper and with the shaper before the mend of the selection cycle's advance alike. The cause has not been traced. The check takes the latest choice of a frame chosen behind a busy stream as the one with the lowest credit, and with appended windows seed 1 failed it where the frame before had been chosen 255 cycles ahead of that latest choice, which stops the credit sooner than the check allows.
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - The top-level shaper tests other than `cbs_credit_replay` bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. `cbs_credit_replay` predicts the start of a frame chosen ahead of its gate's opening to the cycle, and checks a frame chosen inside a window only against the 9 to 16 cycles that the specification gives. It covers one 1G port and one seed.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
