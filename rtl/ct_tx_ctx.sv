@@ -54,11 +54,6 @@ module ct_tx_ctx
   // scheduler's class order and two registers, is taken as its own
   localparam int unsigned HEAD_AGE = 4;
   localparam int unsigned AGE_W = $clog2(HEAD_AGE + 1);
-  // An urgent read granted within URGENT_WAIT cycles lands before a MAC that takes a beat in
-  // every cycle needs it. A read still open READ_DUE cycles after its request waited longer.
-  localparam int unsigned URGENT_WAIT = 3;
-  localparam int unsigned READ_DUE = URGENT_WAIT + BUF_RD_LAT + 1;
-  localparam int unsigned READ_AGE_W = $clog2(READ_DUE + 1);
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -76,7 +71,7 @@ module ct_tx_ctx
   logic inflight_last_q;
   ptr_t inflight_ptr_q;
   logic [BUF_RD_LAT-1:0] grant_pipe_q;
-  logic [READ_AGE_W-1:0] read_age_q;
+  logic cell_due;
   logic read_late;
   logic fetch;
   logic skip;
@@ -205,6 +200,18 @@ module ct_tx_ctx
     end
   end
 
+  assign cell_due = inflight_q && inflight_ptr_q == rd_ptr_q;
+
+`ifndef SYNTHESIS
+  // An urgent read granted within URGENT_WAIT cycles lands before a MAC that takes a beat in
+  // every cycle needs it. A read still open READ_DUE cycles after its request waited longer.
+  // Only the underrun assertion of the editor reads the age.
+  localparam int unsigned URGENT_WAIT = 3;
+  localparam int unsigned READ_DUE = URGENT_WAIT + BUF_RD_LAT + 1;
+  localparam int unsigned READ_AGE_W = $clog2(READ_DUE + 1);
+
+  logic [READ_AGE_W-1:0] read_age_q;
+
   // age of the read in hand, from its request to its data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +224,10 @@ module ct_tx_ctx
   end
 
   assign read_late = read_age_q == READ_AGE_W'(READ_DUE)
-      && ((rd_valid_o && reader_ptr_q == rd_ptr_q) || (inflight_q && inflight_ptr_q == rd_ptr_q));
+      && ((rd_valid_o && reader_ptr_q == rd_ptr_q) || cell_due);
+`else
+  assign read_late = 1'b0;
+`endif
 
   // staging slots, filled in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,7 +263,7 @@ module ct_tx_ctx
       .first_ok_i   (edit_first_ok),
       .stage_i      (stage_q),
       .slot_full_i  (slot_full_q),
-      .cell_due_i   (inflight_q && inflight_ptr_q == rd_ptr_q),
+      .cell_due_i   (cell_due),
       .read_late_i  (read_late),
       .release_o    (release_slots),
       .sending_o    (sending),
@@ -272,8 +282,8 @@ module ct_tx_ctx
   assign edit_first_ok = first_ok_i || drain_q;
   // A drained frame is taken only while its next beat is staged, because the editor would
   // otherwise run ahead of the cells marked staged.
-  assign edit_tready = drain_q ? (slot_full_q == 2'b11 || (reader_ptr_q != rd_ptr_q
-      && !(inflight_q && inflight_ptr_q == rd_ptr_q))) : tready_i;
+  assign edit_tready = drain_q ? (slot_full_q == 2'b11 || (reader_ptr_q != rd_ptr_q && !cell_due))
+      : tready_i;
   assign tvalid_o = edit_tvalid && !drain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
