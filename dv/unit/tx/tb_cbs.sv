@@ -231,23 +231,19 @@ module tb_cbs;
   endtask
 
   // a backlogged class taken whenever it may go: the selections come every W * P / I ns
-  task automatic test_rate(int tc, longint idle_units, int length);
-    longint first;
-    longint last;
-    int count;
-    real period;
-    real expected;
-    cbs_cfg_t [NUM_SHAPERS-1:0] next;
-    next = '0;
-    next[0] = shaper(tc, idle_units, speed, 100_000, 100_000);
-    reconfigure(next);
+  // the class is backlogged with its gate open and taken whenever it is eligible, until
+  // max_count selections or max_cycles cycles, with the times of the first and last selection
+  task automatic take_backlog(int tc, int length, int max_count, longint max_cycles,
+                              output longint first, output longint last, output int count);
+    longint stop;
+    stop = cycle + max_cycles;
     gate = '1;
     backlog = '0;
     backlog[tc] = 1'b1;
     count = 0;
     first = 0;
     last = 0;
-    repeat (40_000) begin
+    while (count < max_count && cycle < stop) begin
       sel_valid = eligible[tc];
       sel_tc = tc_t'(tc);
       sel_len = len_t'(length);
@@ -261,6 +257,19 @@ module tb_cbs;
     end
     sel_valid = 1'b0;
     backlog = '0;
+  endtask
+
+  task automatic test_rate(int tc, longint idle_units, int length);
+    longint first;
+    longint last;
+    int count;
+    real period;
+    real expected;
+    cbs_cfg_t [NUM_SHAPERS-1:0] next;
+    next = '0;
+    next[0] = shaper(tc, idle_units, speed, 100_000, 100_000);
+    reconfigure(next);
+    take_backlog(tc, length, 40_000, 40_000, first, last, count);
     period = real'(last - first) / 1000.0 / real'(count - 1);
     expected = real'(wire_time(length, speed)) * real'(rate_units(speed)) / real'(idle_units);
     if (count < 5) fail($sformatf("rate: only %0d selections", count));
@@ -284,7 +293,6 @@ module tb_cbs;
     longint port_units;
     longint first;
     longint last;
-    longint limit;
     longint error;
     longint allowed;
     int count;
@@ -296,28 +304,9 @@ module tb_cbs;
                      int'((12_336 * idle_units + port_units - 1) / port_units),
                      int'((12_336 * (port_units - idle_units) + port_units - 1) / port_units));
     reconfigure(next);
-    gate = '1;
-    backlog = '0;
-    backlog[tc] = 1'b1;
-    count = 0;
-    first = 0;
-    last = 0;
-    limit = cycle + 2 * longint'(frames) * (frame_ns * port_units * 1000 / (idle_units * 3125) + 1)
-        + 1000;
-    while (count <= frames && cycle < limit) begin
-      sel_valid = eligible[tc];
-      sel_tc = tc_t'(tc);
-      sel_len = len_t'(length);
-      if (sel_valid) begin
-        if (count == 0) first = picoseconds;
-        last = picoseconds;
-        count++;
-      end
-      tick_time();
-      step();
-    end
-    sel_valid = 1'b0;
-    backlog = '0;
+    take_backlog(tc, length, frames + 1,
+                 2 * longint'(frames) * (frame_ns * port_units * 1000 / (idle_units * 3125) + 1)
+                 + 1000, first, last, count);
 
     error = (last - first) * idle_units - longint'(count - 1) * frame_ns * port_units * 1000;
     allowed = longint'(count - 1) * idle_units * 3125 / 16;

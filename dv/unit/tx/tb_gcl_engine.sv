@@ -547,6 +547,26 @@ module tb_gcl_engine;
     repeat (count) @(posedge clk);
   endtask
 
+  // the admin bank and registers equal the operational ones again, as after a sync
+  task automatic restore_admin();
+    for (int index = 0; index < GCL_DEPTH; index++) begin
+      ram[!ver][index] = ram[ver][index];
+    end
+    sched_cfg[!ver] = sched_cfg[ver];
+    written <= 1'b0;
+  endtask
+
+  task automatic flip_at(longint at);
+    wait_until(at);
+    flip <= 1'b1;
+    @(posedge clk);
+    flip <= 1'b0;
+    pending <= 1'b0;
+    ver <= !ver;
+    wait_cycles(SETTLE_CYCLES);
+    restore_admin();
+  endtask
+
   task automatic wait_until(longint at);
     while (longint'(now) < at) begin
       @(posedge clk);
@@ -719,27 +739,10 @@ module tb_gcl_engine;
       // sampled before this edge's update, so this is the time of the cancel cycle
       cancel_time = longint'(now);
       cancel <= 1'b0;
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = ram[ver][index];
-      end
-      sched_cfg[!ver] = sched_cfg[ver];
-      written <= 1'b0;
+      restore_admin();
       return;
     end
-    while (longint'(now) < at) begin
-      @(posedge clk);
-    end
-    flip <= 1'b1;
-    @(posedge clk);
-    flip <= 1'b0;
-    pending <= 1'b0;
-    ver <= !ver;
-    wait_cycles(SETTLE_CYCLES);
-    for (int index = 0; index < GCL_DEPTH; index++) begin
-      ram[!ver][index] = ram[ver][index];
-    end
-    sched_cfg[!ver] = sched_cfg[ver];
-    written <= 1'b0;
+    flip_at(at);
   endtask
 
   task automatic reset_dut();
@@ -1004,11 +1007,7 @@ module tb_gcl_engine;
     if (cancel_time >= at) begin
       fail($sformatf("cancel at %0d is not before the effective time %0d", cancel_time, at));
     end
-    for (int index = 0; index < GCL_DEPTH; index++) begin
-      ram[!ver][index] = ram[ver][index];
-    end
-    sched_cfg[!ver] = sched_cfg[ver];
-    written <= 1'b0;
+    restore_admin();
   endtask
 
   // Cancels after the engine has joined the new list, and in stretched cycles before and
@@ -1267,11 +1266,7 @@ module tb_gcl_engine;
         end
       end
       wait_cycles(SETTLE_CYCLES);
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = ram[ver][index];
-      end
-      sched_cfg[!ver] = sched_cfg[ver];
-      written <= 1'b0;
+      restore_admin();
 
       // a second step after the commit has ended the hold holds the new list's state
       if (kind == 2 && !cancelled && longint'(now) + 200 < target + RESUME_LEAD_NS) begin
@@ -1401,11 +1396,7 @@ module tb_gcl_engine;
         cancel <= 1'b0;
         pending <= 1'b0;
         check_busy <= 1'b0;
-        for (int index = 0; index < GCL_DEPTH; index++) begin
-          ram[!ver][index] = ram[ver][index];
-        end
-        sched_cfg[!ver] = sched_cfg[ver];
-        written <= 1'b0;
+        restore_admin();
         refusals++;
         if (early_until < cycle + EVENT_EARLY_CYCLES + 2) begin
           early_until = cycle + EVENT_EARLY_CYCLES + 2;
@@ -1427,20 +1418,7 @@ module tb_gcl_engine;
       rebuild(at);
       start_list(next, at);
 
-      while (longint'(now) < at) begin
-        @(posedge clk);
-      end
-      flip <= 1'b1;
-      @(posedge clk);
-      flip <= 1'b0;
-      pending <= 1'b0;
-      ver <= !ver;
-      wait_cycles(SETTLE_CYCLES);
-      for (int index = 0; index < GCL_DEPTH; index++) begin
-        ram[!ver][index] = ram[ver][index];
-      end
-      sched_cfg[!ver] = sched_cfg[ver];
-      written <= 1'b0;
+      flip_at(at);
     end
     wait_cycles(3000);
     checking = 1'b0;
