@@ -1529,9 +1529,10 @@ when that difference is 0 to 31 ns, and by ``d = 0`` otherwise (a time step). Th
 cycle ``k``, with ``Hc = H * 2^20`` and ``Lc = -L * 2^20``, are:
 
 1. If a frame of class ``c`` is selected in cycle ``k``, ``C`` becomes
-   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``W - d`` while gate ``c`` is open, or ``W``
-   while it is closed, so the advance of the selection cycle is the first part of the
-   window. Nothing else changes in that cycle.
+   ``max(C - S * W, Lc)`` and ``Wr`` becomes ``min(Wr + W - d, 524287)`` while gate ``c`` is
+   open, or ``min(Wr + W, 524287)`` while it is closed. The frame's window is thus appended
+   to the window that still runs, and the advance of the selection cycle is the first part
+   of the two. Nothing else changes in that cycle.
 2. Otherwise, while gate ``c`` is open, the advance is split between the send window and
    idle time: ``u = min(Wr, d)``, ``Wr`` becomes ``Wr - u``, and ``a = d - u`` nanoseconds
    count as idle. While gate ``c`` is closed, ``Wr`` is unchanged and ``a = 0``.
@@ -1555,8 +1556,10 @@ Rule 1 spends the credit of the whole frame at the selection and rule 2 holds th
 during the frame's wire time, so the credit after the window equals that of the continuous
 model of 8.6.8.2, in which credit falls at the send slope while the frame is sent. A class
 with enough credit for two frames can therefore have its second frame chosen right after
-the first and sent back to back. The window also stands for the time the frame waits
-behind another frame of its stream, so a frame chosen while its stream is busy starts
+the first and sent back to back. The second window is appended to the first, so the credit
+is held until the wire time of both frames has passed, as when they are sent one after the
+other. The window also stands for the time the frame waits behind a frame of another class
+on its stream, so a frame chosen while its stream is busy with another class starts
 accruing credit again before its own transmission has ended.
 
 A frame is sent only while its gate is open, and 8.6.8.2 neither spends nor gains credit
@@ -1582,8 +1585,9 @@ a backlogged shaped class on an otherwise idle port to within 16 cycles.
 
 The choice is made ahead of the start, when the stream's egress context can take a frame
 (see `Gates and hold at the port`_). On a busy stream that is when every cell of the frame
-ahead has been requested, about two cells before that frame ends, so the window of a frame
-chosen there starts that much before the frame's own start. A shaped class whose credit
+ahead has been requested, about two cells before that frame ends. Behind a frame of another
+class, the window of a frame chosen there therefore starts that much before the frame's
+own start, and behind a frame of its own class it follows that frame's window. A shaped class whose credit
 turns positive after a lower class was chosen for the stream waits behind that frame. The
 guard band is one of the conditions of the choice: a frame whose credit reaches zero too
 late in a window to end before the gate closes is chosen in a later window, as soon as its

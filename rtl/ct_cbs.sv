@@ -205,6 +205,8 @@ module ct_cbs
     win_t sent;
     win_t window_next;
     win_t window_charged;
+    logic [WIN_W:0] window_sum;
+    win_t window_appended;
     adv_t idle;
 
     assign tc = tc2_q[s];
@@ -224,6 +226,10 @@ module ct_cbs
 
     // the advance of the selection cycle is the first part of the window
     assign window_charged = open ? wire2_q - win_t'(adv2_q) : wire2_q;
+
+    // a frame chosen while the window before still runs is appended to it
+    assign window_sum = {1'b0, window_q[s]} + {1'b0, window_charged};
+    assign window_appended = window_sum[WIN_W] ? '1 : window_sum[WIN_W-1:0];
 
     // rules of one cycle, before the credit is known
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,7 +251,7 @@ module ct_cbs
           window_q[s] <= '0;
           mode3_q[s]  <= restart2_q[s] ? MODE_RESTART : MODE_HOLD;
         end else if (selected) begin
-          window_q[s] <= window_charged;
+          window_q[s] <= window_appended;
           mode3_q[s]  <= MODE_CHARGE;
         end else begin
           window_q[s] <= window_next;
@@ -374,7 +380,6 @@ module ct_cbs
                (mode6_q[s] == MODE_CHARGE) |-> ($signed(credit_d[s]) >= $signed(limit6_q[s])))
     `CT_ASSERT(a_credit_range, ($signed(credit_q[s]) < $signed(CREDIT_BOUND)) && ($signed(
                credit_q[s]) > -$signed(CREDIT_BOUND)))
-    `CT_ASSERT(a_window_range, window_q[s] <= win_t'(wire_ns(len_t'('1), SPEED_100M)))
     `CT_ASSERT(a_window_stops_when_closed,
                (enable2_q[s] && !restart2_q[s] && !selected && !open) |=> $stable(window_q[s]))
     `CT_ASSERT(a_charged_window_no_wrap, selected |-> (wire2_q >= win_t'(adv2_q)))

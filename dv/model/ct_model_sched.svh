@@ -14,6 +14,8 @@ localparam logic [15:0] REG_CLASS_CNT_BASE = 16'h2400;
 localparam logic [15:0] REG_CLASS_CNT_STRIDE = 16'h0040;
 
 localparam longint SCHED_NEVER_NS = 64'h3fff_ffff_ffff_ffff;
+// a shaper's send window saturates here
+localparam longint CBS_WINDOW_MAX_NS = 524_287;
 // E(c) - t and L(c) saturate here
 localparam longint CLOSE_LIMIT_NS = 262_143;
 // list check at ARM, and the largest hold or release advance a commit accepts
@@ -639,13 +641,15 @@ class ct_cbs_shaper;
     return c;
   endfunction
 
-  // a frame of the class chosen in this cycle, charged for its whole wire time; with the gate
-  // open, the advance of this cycle is already the first part of the window
+  // a frame of the class chosen in this cycle, charged for its whole wire time; its window
+  // follows the one still running, and with the gate open the advance of this cycle is
+  // already part of them
   function void select(longint charge_ns, longint delta, bit open);
     if (delta < 0 || delta > 31 || !open) delta = 0;
     credit -= send * charge_ns;
     if (credit < low) credit = low;
-    window_ns = charge_ns - delta;
+    window_ns += charge_ns - delta;
+    if (window_ns > CBS_WINDOW_MAX_NS) window_ns = CBS_WINDOW_MAX_NS;
   endfunction
 
   // a cycle without a selection, in which the block time advanced by delta; a closed gate

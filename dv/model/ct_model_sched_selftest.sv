@@ -584,6 +584,18 @@ module ct_model_sched_selftest;
     check(t >= expected && t < expected + 4, $sformatf("recovered after %0d ns, expected %0d", t,
                                                        expected));
 
+    // a frame chosen while the window runs is appended to it, up to the limit of the window
+    cbs = new(c);
+    cbs.select(8192, 3, 1'b1);
+    cbs.advance(3, 1'b1, 1'b1);
+    cbs.select(100, 3, 1'b1);
+    check(cbs.window_ns == 8189 - 3 + 97, "a second window follows the first");
+    cbs.select(100, 3, 1'b0);
+    check(cbs.window_ns == 8189 - 3 + 97 + 100, "a window chosen while closed follows whole");
+    cbs.window_ns = CBS_WINDOW_MAX_NS - 50;
+    cbs.select(100, 3, 1'b1);
+    check(cbs.window_ns == CBS_WINDOW_MAX_NS, "the window saturates");
+
     // a closed gate freezes the credit, and the credit never passes the high limit
     cbs = new(c);
     cbs.select(8192, 3, 1'b0);
@@ -642,10 +654,10 @@ module ct_model_sched_selftest;
     localparam longint MAX_FRAME_BITS = 8 * (1518 + 24);
     localparam int unsigned FRAMES = 2_000;
     localparam real TOLERANCE_NS = 0.05;
-    longint idle_bps[4] = '{64'd7_200_000_000, 64'd4_000_000_000, 64'd5_100_000_000,
-                            64'd5_000_000_000};
-    int frame_bytes[4] = '{61, 76, 67, 110};
-    real quoted_ns[4] = '{94.44, 200.00, 143.14, 216.00};
+    longint idle_bps[5] = '{64'd7_200_000_000, 64'd4_000_000_000, 64'd5_100_000_000,
+                            64'd5_000_000_000, 64'd8_100_000_000};
+    int frame_bytes[5] = '{61, 76, 67, 110, 67};
+    real quoted_ns[5] = '{94.44, 200.00, 143.14, 216.00, 90.12};
     foreach (idle_bps[i]) begin
       cbs_cfg_t c;
       ct_cbs_shaper cbs;

@@ -6,6 +6,7 @@ module tb_cbs;
   localparam int unsigned BLOCK = 6;
   localparam int unsigned HISTORY = 64;
   localparam longint ONE_BIT = longint'(1) << CBS_FRAC_W;
+  localparam longint WINDOW_MAX = 524_287;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -122,8 +123,10 @@ module tb_cbs;
       if (sel_valid && int'(sel_tc) == tc) begin
         model_credit[s] = max_of(
             model_credit[s] - longint'(cfg[s].send_slope) * wire_time(int'(sel_len), speed), low);
-        // the advance of the selection cycle is the first part of the window
-        model_window[s] = wire_time(int'(sel_len), speed) - (gate[tc] ? advance : 0);
+        // the new window follows the one still running, and the advance of the selection
+        // cycle is already part of them
+        model_window[s] = min_of(model_window[s] + wire_time(int'(sel_len), speed) -
+                                 (gate[tc] ? advance : 0), WINDOW_MAX);
         continue;
       end
       // a closed gate stops the window and the idle time alike
@@ -531,6 +534,7 @@ module tb_cbs;
     test_rate(7, ONE_BIT / 20, 60);
     speed = SPEED_10G;
     test_period(4, 7_549_747, 61, 1000);
+    test_period(2, 8_493_466, 67, 1000);
     test_period(1, 5 * ONE_BIT, 101, 800);
     test_period(3, 5 * ONE_BIT, 111, 800);
     speed = SPEED_2G5;
