@@ -186,6 +186,12 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        beats is within 0.26 ns of ``W * P / I`` (94.44, 200.00, 143.14 and 216.00 ns), which
        is twice the 16-cycle start bound over the 391 intervals. Every frame is chosen with
        credit, and the frames and counters match the model (two seeds)
+   * - cbs_backlog_high_slope
+     - the same feed with idle slopes of 7.6 to 8.1 Gb/s and 61- to 67-byte frames, where the
+       credit spent by a frame comes back within the choice delay, so frames are chosen
+       while the window of the one before still runs. Over 80 frames a case, the mean
+       spacing of the first beats from the second frame on is within 1.28 ns of
+       ``W * P / I`` (90.12, 94.74, 88.31 and 88.75 ns)
    * - gcl_commit_long_head
      - a 1,518-byte copy waiting behind a closed gate is the head at a commit to 5 us
        windows and a 500-byte maximum SDU. It is discarded within 1 us and counted in
@@ -374,7 +380,8 @@ seeds.
        credit rules over random gates, queues, selections, lengths, speeds and time steps,
        the rate of a backlogged class at three speeds against ``W * P / I``, its period
        over 800 to 1,000 frames at 10G and 2.5G against ``W * P / I`` within 195 ps a frame
-       in exact integers (``test_period``), the burst
+       in exact integers, one case at 8.1 Gb/s with frames chosen inside the window of the
+       one before (``test_period``), the burst
        after the credit reaches the high limit, and new slopes, limits and speeds committed
        under load while a charge is in the pipeline, compared every cycle around the flip
        (``flip``)

@@ -199,7 +199,7 @@ module ct_cbs
   end
 
   for (genvar s = 0; s < NUM_SHAPERS; s++) begin : g_shaper
-    tc_t  tc;
+    tc_t tc;
     logic selected;
     logic open;
     win_t sent;

@@ -70,6 +70,7 @@
 `include "ct_test_cbs_backlog_rate.sv"
 `include "ct_test_gcl_step_during_check.sv"
 `include "ct_test_egress_fast_mac_drain.sv"
+`include "ct_test_cbs_backlog_high_slope.sv"
 
 task automatic run_test(input string name);
   case (name)
@@ -143,6 +144,7 @@ task automatic run_test(input string name);
     "cbs_backlog_rate": test_cbs_backlog_rate();
     "gcl_step_during_check": test_gcl_step_during_check();
     "egress_fast_mac_drain": test_egress_fast_mac_drain();
+    "cbs_backlog_high_slope": test_cbs_backlog_high_slope();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
