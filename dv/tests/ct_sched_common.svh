@@ -426,6 +426,8 @@ localparam longint unsigned CBS_ADMIT_CYCLES = 64;
 localparam longint unsigned CBS_QUEUED_MARGIN = 256;
 localparam longint unsigned CBS_SPACING = 7;
 localparam longint unsigned CBS_GATE_LEAD = 25;
+// two cells, and a tag and an R-TAG that editing can add to the copy
+localparam int unsigned CBS_STAGED_BYTES = 2 * CELL_BYTES + VLAN_TAG_BYTES + RTAG_BYTES;
 
 typedef struct {
   int unsigned     id;
@@ -434,6 +436,7 @@ typedef struct {
   longint unsigned stream_free;
   longint unsigned stream_valid;
   longint unsigned stream_valid_before;
+  int unsigned     stream_length_before;
   int unsigned     stream_class;
   longint          wire_ns;
   bit              busy;
@@ -443,6 +446,7 @@ typedef struct {
 typedef struct {
   longint          credit_at_select;
   longint unsigned eligible;
+  longint unsigned eligible_by;
   bit              gate_closed;
 } cbs_replay_t;
 
@@ -490,6 +494,7 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
   foreach (tx_events[port][i]) begin
     ct_tb_tx_event e;
     cbs_frame_t f;
+    int unsigned stream_length;
     e = tx_events[port][i];
     if (e.valid_cycle <= from_cycle + CBS_SELECT_LEAD || !sched_class.exists(e.id) ||
         sched_class[e.id] != tc)
@@ -501,18 +506,23 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
     f.stream_free = 0;
     f.stream_valid = 0;
     f.stream_valid_before = 0;
+    f.stream_length_before = 0;
     f.stream_class = NUM_TC;
+    stream_length = 0;
     foreach (tx_events[port][j]) begin
       if (tx_events[port][j].stream != e.stream || tx_events[port][j].last_cycle >= e.valid_cycle)
         continue;
       if (tx_events[port][j].last_cycle > f.stream_free) begin
         f.stream_valid_before = f.stream_valid;
+        f.stream_length_before = stream_length;
         f.stream_free = tx_events[port][j].last_cycle;
         f.stream_valid = tx_events[port][j].valid_cycle;
+        stream_length = tx_events[port][j].length;
         f.stream_class = sched_class.exists(tx_events[port][j].id) ?
             sched_class[tx_events[port][j].id] : NUM_TC;
       end else if (tx_events[port][j].valid_cycle > f.stream_valid_before) begin
         f.stream_valid_before = tx_events[port][j].valid_cycle;
+        f.stream_length_before = tx_events[port][j].length;
       end
     end
     f.busy = f.stream_free + CBS_SELECT_LEAD >= f.valid;
@@ -527,8 +537,13 @@ function automatic void cbs_frames(int unsigned port, int unsigned tc, speed_e s
 endfunction
 
 // Steps the shaper from a cycle in which its credit is 0, with each frame selected in the cycle
-// given. Records the credit at each selection and the first cycle in which the frame was queued
-// with a credit of zero or more.
+// given. Records the credit at each selection, the first cycle in which the frame was queued
+// with a credit of zero or more, and the first in which its credit less the idle slope over the
+// running window was zero or more. That last sum grows by the idle slope over every open
+// nanosecond and drops by (S + I) * W at each charge wherever the selections fall, so unlike the
+// credit itself it does not depend on how far ahead of their starts the frames were chosen.
+// Credit that the low limit gave back to this replay is taken off it, because the design
+// charges from zero or more.
 function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint unsigned from_cycle,
                                    const ref cbs_frame_t frames[$],
                                    const ref longint unsigned selected[$],
@@ -536,11 +551,15 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
                                    ref cbs_replay_t result[$]);
   ct_cbs_shaper shaper;
   int unsigned next;
+  longint low_limit_gain;
   result.delete();
-  foreach (frames[i]) result.push_back('{credit_at_select: 0, eligible: 0, gate_closed: 0});
+  foreach (frames[i]) begin
+    result.push_back('{credit_at_select: 0, eligible: 0, eligible_by: 0, gate_closed: 0});
+  end
   if (frames.size() == 0) return;
   shaper = new(cfg);
   next = 0;
+  low_limit_gain = 0;
   for (longint unsigned k = from_cycle + 1; k <= selected[frames.size()-1]; k++) begin
     gate_segment_t s;
     bit queued;
@@ -550,6 +569,8 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     if (k == selected[next]) begin
       result[next].credit_at_select = shaper.credit;
       shaper.select(frames[next].wire_ns, block_time_of(k) - block_time_of(k - 1), open);
+      low_limit_gain += shaper.credit -
+          (result[next].credit_at_select - shaper.send * frames[next].wire_ns);
       next++;
       continue;
     end
@@ -559,6 +580,9 @@ function automatic void cbs_replay(int unsigned port, cbs_cfg_t cfg, longint uns
     if (!open) result[next].gate_closed = 1'b1;
     shaper.advance(block_time_of(k) - block_time_of(k - 1), queued, open);
     if (queued && shaper.credit >= 0 && result[next].eligible == 0) result[next].eligible = k;
+    if (queued && shaper.credit - low_limit_gain >= shaper.idle * shaper.window_ns &&
+        result[next].eligible_by == 0)
+      result[next].eligible_by = k;
   end
 endfunction
 
@@ -615,9 +639,10 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
       $display("cbs port %0d class %0d frame %0d: wire %0d valid %0d free %0d busy %0d held %0d %s",
                port, cfg.tc, frames[i].id, frames[i].wire_ns, frames[i].valid,
                frames[i].stream_free, frames[i].busy, frames[i].held, $sformatf(
-               "admit %0d select %0d..%0d eligible %0d..%0d credit %0d..%0d",
+               "admit %0d select %0d..%0d eligible %0d..%0d by %0d credit %0d..%0d",
                frames[i].admit, early_select[i], late_select[i], early[i].eligible,
-               late[i].eligible, early[i].credit_at_select, late[i].credit_at_select));
+               late[i].eligible, late[i].eligible_by, early[i].credit_at_select,
+               late[i].credit_at_select));
     end
     if (highest < -tolerance) begin
       tb_error($sformatf("port %0d class %0d: frame %0d chosen with credit %0d at most", port,
@@ -625,12 +650,17 @@ function automatic void sched_check_shaper(int unsigned port, int unsigned shape
     end
     cbs_checked_credits++;
 
-    // a lower class chosen after the frame before it started, while this class had credit
-    if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible != 0 &&
-        frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN < late[i].eligible &&
-        late[i].eligible + CBS_CHOICE_DELAY < frames[i].stream_valid_before) begin
+    // A lower class chosen after the frame before it started, while this class had credit. The
+    // lower frame is taken once every cell of the frame ahead has been requested, which for a
+    // frame held in its context can be before its first beat. A context reads about two cells
+    // ahead of the wire, so that first beat bounds the choice only for a frame of more cells.
+    if (frames[i].busy && frames[i].stream_class < cfg.tc && late[i].eligible_by != 0 &&
+        frames[i].stream_length_before > CBS_STAGED_BYTES &&
+        frames[i].admit + CBS_ADMIT_CYCLES + CBS_QUEUED_MARGIN < late[i].eligible_by &&
+        late[i].eligible_by + CBS_CHOICE_DELAY < frames[i].stream_valid_before) begin
       tb_error($sformatf("port %0d class %0d: frame %0d waited behind class %0d from cycle %0d",
-                         port, cfg.tc, frames[i].id, frames[i].stream_class, late[i].eligible));
+                         port, cfg.tc, frames[i].id, frames[i].stream_class,
+                         late[i].eligible_by));
     end
     if (frames[i].held) cbs_held_starts++;
     if (frames[i].busy || frames[i].held) continue;
