@@ -165,7 +165,7 @@ walk, and ends in a 40-bit increment. The walk now registers its start, lead and
 before use, which this tree carries, but the whole design was not synthesized again after that or
 after the exact close. A generic Yosys synthesis of the transmit port alone (flattened, before technology
 mapping) gave 85,984 cells and 8,851 flip-flops before the exact close and 101,517 cells and 10,656
-flip-flops on the tree that added it, most of the growth in the per-class stages of the far close, the saved front
+flip-flops with it, on commit 10270ce before the later shaper and list engine mends. Most of the growth is in the per-class stages of the far close, the saved front
 for a cancel, the two entry-0 results and the two extra window slots. The gate control list tables grow
 from 11,936 to 39,529 generic cells with the eight list checks, and their RAM words from 42 to 186 bits,
 which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one.
@@ -174,14 +174,13 @@ which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one
 
 Each line gives the issue and its reason.
 
-- A flow synthesis of the transmit port alone on the tree before the mends of the shaper's send window, the list engine's step during the list check and the egress underrun check (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
+- A flow synthesis of the transmit port alone on commit c100400, which is before the shaper's send window took in the selection cycle's advance and before it was appended to a running window, and before the mends of the list engine's step during the list check and of the egress underrun check (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
 - The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
 - A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
 - The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
 - The top-level test of a time step during a list check (`gcl_step_during_check`) keeps every class open across the resume time and the effective time, so none of its starts is judged against a close, and its flip does not wait for the check. It allows the first start up to 30 cycles after the step, where the specification gives 5, because the specification gives no turnaround time between frames on a stream. The hold of a port whose flip waits for its check is tested only in the list engine's unit testbench.
 - The commit that the list check refuses stays armed for up to 800 cycles, so software that polls COMMIT_STATUS right after an ARM sees it armed before it sees the refusal.
-- A backlogged shaped class whose frame is chosen late, while the send window of its previous frame still runs, loses the rest of that window, because rule 1 of the credit rules replaces the window with the new frame's wire time. The class then counts that time as idle and runs above its idle slope, and `cbs_backlog_rate` (a known failure) measures 93.78 ns between first beats against the 94.44 ns of `W * P / I` for 61-byte frames at 7.2 Gb/s on a 10G port. Appending the new window to the running one met the rate in that test and in the shaper unit testbench, but `cbs_burst` then failed its check that a class with credit is not passed over, which takes the latest choice of a frame chosen behind a busy stream as its lowest credit, while an earlier choice of the frame before stops the credit sooner. That mend is therefore not in this tree.
-- `cbs_burst` on seed 2, which is not in the test list, fails its check that a class with credit is not passed over (frame 69 of class 6 behind class 0 from cycle 48,700), with this tree's shaper and with the shaper before the mend of the selection cycle's advance alike. The cause has not been traced. The check takes the latest choice of a frame chosen behind a busy stream as the one with the lowest credit, and with appended windows seed 1 failed it where the frame before had been chosen 255 cycles ahead of that latest choice, which stops the credit sooner than the check allows.
+- The top-level check that a shaped class is not passed over for a lower class while it has credit applies only behind a frame of more than two cells (counted with a tag and an R-TAG), because every cell of a shorter frame can be requested, and the lower frame chosen, before that frame's first beat. It takes as the latest cycle of credit the first in which the replayed credit less the idle slope over the running window is zero or more, which holds wherever the frames before were chosen. Three other bounds of the same check are not shown to hold for frames chosen behind a busy stream, although none fails on the listed seeds: the latest start of a frame chosen on an idle stream uses the replay that places every choice 12 cycles before the first beat, the early replay takes the first beat of the frame ahead as the earliest choice, and the highest credit at a choice assumes that no window still ran at the real choice.
 - A shaper's credit is charged when its frame is chosen, which is up to about two cells' transmission before its stream is free. A shaped class whose credit turns positive in that time waits behind the lower class chosen meanwhile.
 - The top-level shaper tests other than `cbs_credit_replay` bound the credit rather than replay it exactly, because the admission cycle and the selection of a frame chosen behind a busy stream are not visible at the ports. `cbs_credit_replay` predicts the start of a frame chosen ahead of its gate's opening to the cycle, and checks a frame chosen inside a window only against the 9 to 16 cycles that the specification gives. It covers one 1G port and one seed.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
