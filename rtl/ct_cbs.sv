@@ -24,6 +24,7 @@ module ct_cbs
 
   localparam int unsigned ADV_W = 5;
   localparam int unsigned WIN_W = WIRE_NS_W;
+  localparam int unsigned SUM_W = WIN_W + 1;
   localparam int unsigned SPLIT = 10;
   localparam int unsigned INC_W = CBS_SLOPE_W + ADV_W;
   localparam int unsigned PROD_LO_W = CBS_SLOPE_W + SPLIT;
@@ -205,7 +206,7 @@ module ct_cbs
     win_t sent;
     win_t window_next;
     win_t window_charged;
-    logic [WIN_W:0] window_sum;
+    logic [SUM_W-1:0] window_sum;
     win_t window_appended;
     adv_t idle;
 
@@ -228,7 +229,7 @@ module ct_cbs
     assign window_charged = open ? wire2_q - win_t'(adv2_q) : wire2_q;
 
     // a frame chosen while the window before still runs is appended to it
-    assign window_sum = {1'b0, window_q[s]} + {1'b0, window_charged};
+    assign window_sum = SUM_W'(window_q[s]) + SUM_W'(window_charged);
     assign window_appended = window_sum[WIN_W] ? '1 : window_sum[WIN_W-1:0];
 
     // rules of one cycle, before the credit is known
@@ -382,7 +383,30 @@ module ct_cbs
                credit_q[s]) > -$signed(CREDIT_BOUND)))
     `CT_ASSERT(a_window_stops_when_closed,
                (enable2_q[s] && !restart2_q[s] && !selected && !open) |=> $stable(window_q[s]))
-    `CT_ASSERT(a_charged_window_no_wrap, selected |-> (wire2_q >= win_t'(adv2_q)))
+    `CT_ASSERT(a_charged_window_no_wrap,
+               selected |-> (wire2_q >= win_t'(adv2_q)) && (window_appended >= window_q[s]))
+
+`ifndef SYNTHESIS
+    // a selection leaves a window between the larger part and the sum of both
+    logic appended_q;
+    win_t floor_q;
+    logic [SUM_W-1:0] ceiling_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        appended_q <= 1'b0;
+        floor_q <= '0;
+        ceiling_q <= '0;
+      end else begin
+        appended_q <= enable2_q[s] && !restart2_q[s] && selected;
+        floor_q <= (window_q[s] > window_charged) ? window_q[s] : window_charged;
+        ceiling_q <= window_sum;
+      end
+    end
+
+    `CT_ASSERT(a_window_range,
+               appended_q |-> (window_q[s] >= floor_q) && (SUM_W'(window_q[s]) <= ceiling_q))
+`endif
   end
 
   always_comb begin
