@@ -426,6 +426,7 @@ localparam longint unsigned CBS_ADMIT_CYCLES = 64;
 localparam longint unsigned CBS_QUEUED_MARGIN = 256;
 localparam longint unsigned CBS_SPACING = 7;
 localparam longint unsigned CBS_GATE_LEAD = 25;
+localparam real CBS_CYCLE_NS = 3.125;
 // two cells, and a tag and an R-TAG that editing can add to the copy
 localparam int unsigned CBS_STAGED_BYTES = 2 * CELL_BYTES + VLAN_TAG_BYTES + RTAG_BYTES;
 
@@ -721,6 +722,83 @@ function automatic void sched_check_rate(int unsigned port, int unsigned shaper,
                        cfg.tc, sent_bits, allowed_bits));
   end
 endfunction
+
+// intervals measured from frame settle on
+function automatic int unsigned cbs_intervals(int unsigned frames, int unsigned settle);
+  return (frames > settle + 1) ? frames - settle - 1 : 1;
+endfunction
+
+// The mean spacing of the first beats of a backlogged class over N intervals may be off by the
+// 16-cycle start bound at both ends over N. It must stay below a cycle, so that a shaper that is
+// a cycle out on every frame fails.
+function automatic real cbs_backlog_tolerance(int unsigned frames, int unsigned settle);
+  real tolerance;
+  tolerance = 2.0 * real'(CBS_START_SLACK) * CBS_CYCLE_NS / real'(cbs_intervals(frames, settle));
+  $display("%0d frames, mean within %0.3f ns", frames, tolerance);
+  if (tolerance >= CBS_CYCLE_NS) begin
+    tb_error($sformatf("%0d frames allow %0.3f ns, which misses a cycle a frame", frames,
+                       tolerance));
+  end
+  return tolerance;
+endfunction
+
+// One shaped class of a port fed back to back from another port under new settings. Every frame
+// must leave on the express stream with its copy length, the first beats from frame settle on
+// must come every expected ns on average within the tolerance, and the credit and rate checks
+// must pass.
+task automatic cbs_backlog_case(input int unsigned port, input int unsigned source,
+                                input int unsigned shaper, input int unsigned tc,
+                                input cbs_cfg_t cfg, input int unsigned copy_bytes,
+                                input int unsigned frames, input int unsigned settle,
+                                input real expected, input real tolerance);
+  longint unsigned from_cycle;
+  longint charge_ns;
+  longint first_ns;
+  longint last_ns;
+  real mean;
+  bit complete;
+  int unsigned id[$];
+
+  cbs_write(port, shaper, cfg);
+  sched_commit_at(block_now + 20_000);
+  from_cycle = cycle_at(sched_effective_ns);
+  cbs_read_back(port);
+  wait_until_ns(sched_effective_ns + 1_000);
+
+  for (int i = 0; i < int'(frames); i++) begin
+    id.push_back(sched_send(source, port, tc, copy_bytes + VLAN_TAG_BYTES));
+  end
+  sched_drain(1_000_000);
+
+  complete = 1'b1;
+  foreach (id[i]) begin
+    if (!sched_seen.exists(id[i])) begin
+      tb_error($sformatf("frame %0d of %0d bytes never started", id[i], copy_bytes));
+      complete = 1'b0;
+    end else if (sched_seen[id[i]].stream != 1'b0) begin
+      tb_error($sformatf("frame %0d left on the preemptable stream", id[i]));
+    end else if (sched_seen[id[i]].length != copy_bytes) begin
+      tb_error($sformatf("frame %0d left with %0d bytes, expected %0d", id[i],
+                         sched_seen[id[i]].length, copy_bytes));
+    end
+  end
+  if (!complete) return;
+
+  // mean spacing of the first beats against the rule
+  charge_ns = ct_wire::frame_ns(int'(copy_bytes), sched.speed[port]);
+  first_ns = block_time_of(sched_seen[id[settle]].valid_cycle);
+  last_ns = block_time_of(sched_seen[id[frames-1]].valid_cycle);
+  mean = real'(last_ns - first_ns) / real'(cbs_intervals(frames, settle));
+  $display("idle slope %0d, %0d bytes (W = %0d ns): %0d first beats every %0.3f ns, %s %0.3f",
+           cfg.idle_slope, copy_bytes, charge_ns, frames - settle, mean, "expected", expected);
+  if (mean < expected - tolerance || mean > expected + tolerance) begin
+    tb_error($sformatf("idle slope %0d, %0d bytes: first beats every %0.3f ns, expected %0.3f",
+                       cfg.idle_slope, copy_bytes, mean, expected));
+  end
+
+  sched_check_shaper(port, shaper, from_cycle);
+  sched_check_rate(port, shaper, from_cycle, 1'b1);
+endtask
 
 // per-class counters against the model, and their sums against the port counters
 task automatic sched_check_class_counters();

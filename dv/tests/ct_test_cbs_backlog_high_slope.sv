@@ -8,7 +8,6 @@ task automatic test_cbs_backlog_high_slope();
   localparam int unsigned SOURCE = 1;
   localparam int unsigned SHAPER = 0;
   localparam int unsigned SETTLE_FRAMES = 1;
-  localparam real CYCLE_NS = 3.125;
   localparam longint MAX_FRAME_BITS = 8 * (1518 + 24);
   localparam int unsigned CASES = 4;
   localparam longint IDLE_BPS[CASES] = '{64'd8_100_000_000, 64'd7_600_000_000,
@@ -18,12 +17,9 @@ task automatic test_cbs_backlog_high_slope();
   localparam real QUOTED_NS[CASES] = '{90.12, 94.74, 88.31, 88.75};
   cbs_cfg_t cfg;
   longint port_bps;
-  longint unsigned from_cycle;
   int unsigned tc;
   int unsigned frames;
-  int unsigned intervals;
   real tolerance;
-  int unsigned id[$];
 
   sched_start();
   cbs_checked_starts = 0;
@@ -31,13 +27,7 @@ task automatic test_cbs_backlog_high_slope();
   cbs_held_starts = 0;
   tc = $urandom_range(7, 1);
   if (!$value$plusargs("frames=%d", frames)) frames = 80;
-  intervals = (frames > SETTLE_FRAMES + 1) ? frames - SETTLE_FRAMES - 1 : 1;
-  tolerance = 2.0 * real'(CBS_START_SLACK) * CYCLE_NS / real'(intervals);
-  $display("%0d frames, mean within %0.3f ns", frames, tolerance);
-  if (tolerance >= CYCLE_NS) begin
-    tb_error($sformatf("%0d frames allow %0.3f ns, which misses a cycle a frame", frames,
-                       tolerance));
-  end
+  tolerance = cbs_backlog_tolerance(frames, SETTLE_FRAMES);
 
   // 10G port with the identity priority map
   if (model.oper().port[PORT].speed != SPEED_10G || sched.speed[PORT] != SPEED_10G) begin
@@ -54,11 +44,7 @@ task automatic test_cbs_backlog_high_slope();
 
   for (int c = 0; c < int'(CASES); c++) begin
     longint charge_ns;
-    longint unsigned first_cycle;
-    longint unsigned last_cycle;
     real expected;
-    real mean;
-    bit complete;
 
     cfg = ct_cbs_shaper::settings(3'(tc), IDLE_BPS[c], port_bps, MAX_FRAME_BITS, MAX_FRAME_BITS);
     charge_ns = ct_wire::frame_ns(int'(COPY_BYTES[c]), sched.speed[PORT]);
@@ -80,46 +66,8 @@ task automatic test_cbs_backlog_high_slope();
       tb_error($sformatf("expected spacing %0.3f ns, worked as %0.2f", expected, QUOTED_NS[c]));
     end
 
-    cbs_write(PORT, SHAPER, cfg);
-    sched_commit_at(block_now + 20_000);
-    from_cycle = cycle_at(sched_effective_ns);
-    cbs_read_back(PORT);
-    wait_until_ns(sched_effective_ns + 1_000);
-
-    id.delete();
-    for (int i = 0; i < int'(frames); i++) begin
-      id.push_back(sched_send(SOURCE, PORT, tc, COPY_BYTES[c] + VLAN_TAG_BYTES));
-    end
-    sched_drain(1_000_000);
-
-    complete = 1'b1;
-    foreach (id[i]) begin
-      if (!sched_seen.exists(id[i])) begin
-        tb_error($sformatf("frame %0d of %0d bytes never started", id[i], COPY_BYTES[c]));
-        complete = 1'b0;
-      end else if (sched_seen[id[i]].stream != 1'b0) begin
-        tb_error($sformatf("frame %0d left on the preemptable stream", id[i]));
-      end else if (sched_seen[id[i]].length != COPY_BYTES[c]) begin
-        tb_error($sformatf("frame %0d left with %0d bytes, expected %0d", id[i],
-                           sched_seen[id[i]].length, COPY_BYTES[c]));
-      end
-    end
-    if (!complete) continue;
-
-    // mean spacing of the first beats against the rule
-    first_cycle = sched_seen[id[SETTLE_FRAMES]].valid_cycle;
-    last_cycle = sched_seen[id[frames-1]].valid_cycle;
-    mean = real'(last_cycle - first_cycle) * CYCLE_NS / real'(intervals);
-    $display("idle slope %0d, %0d bytes (W = %0d ns): %0d first beats every %0.3f ns, %s %0.3f",
-             cfg.idle_slope, COPY_BYTES[c], charge_ns, frames - SETTLE_FRAMES, mean, "expected",
-             expected);
-    if (mean < expected - tolerance || mean > expected + tolerance) begin
-      tb_error($sformatf("idle slope %0d, %0d bytes: first beats every %0.3f ns, expected %0.3f",
-                         cfg.idle_slope, COPY_BYTES[c], mean, expected));
-    end
-
-    sched_check_shaper(PORT, SHAPER, from_cycle);
-    sched_check_rate(PORT, SHAPER, from_cycle, 1'b1);
+    cbs_backlog_case(PORT, SOURCE, SHAPER, tc, cfg, COPY_BYTES[c], frames, SETTLE_FRAMES,
+                     expected, tolerance);
   end
 
   $display("shaped frames: %0d credits and %0d starts checked", cbs_checked_credits,
