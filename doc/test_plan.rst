@@ -97,6 +97,12 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
      - random addresses are learned under traffic up to 85% of the forwarding database
        (6,964 entries) while frames go to the addresses learned so far. No learn may fail
        and no frame to a learned address may flood (DR-20)
+   * - fdb_insert_relocation
+     - four learned addresses fill every candidate slot of a new key, three of them with
+       free slots in other ways, and a static INSERT of the key relocates one of them and
+       succeeds. Four static entries fill the slots of a second key, whose INSERT ends with
+       TST_FULL and moves nothing. Slots come from the hash of the specification, and after
+       a commit every address is reached on its own port alone
    * - pcap_tshark
      - scapy pcaps of untagged, single- and double-tagged frames, R-TAGs, IPv4 and IPv6
        with UDP and TCP, and streams of every identification method (null, source MAC and

@@ -18,6 +18,7 @@
 `include "ct_test_commit_under_traffic.sv"
 `include "ct_test_commit_edit_binding.sv"
 `include "ct_test_learn_relocation.sv"
+`include "ct_test_fdb_insert_relocation.sv"
 `include "ct_test_pcap_tshark.sv"
 `include "ct_sched_common.svh"
 `include "ct_test_gcl_gate_open_start.sv"
@@ -95,6 +96,7 @@ task automatic run_test(input string name);
     "commit_under_traffic": test_commit_under_traffic();
     "commit_edit_binding": test_commit_edit_binding();
     "learn_relocation": test_learn_relocation();
+    "fdb_insert_relocation": test_fdb_insert_relocation();
     "pcap_tshark": test_pcap_tshark();
     "gcl_gate_open_start": test_gcl_gate_open_start();
     "gcl_commit_all_ports": test_gcl_commit_all_ports();
