@@ -65,6 +65,11 @@ The tests are listed with their seeds in ``dv/tests/tests.list`` and run by
        after release, a table read held by the sweep, the aborted fragment, every cell
        free, every counter, register and table at its reset state, and no loss (DR-10,
        DR-21)
+   * - reset_decision_sweep
+     - one broadcast frame from a 10G port and a reset 0 to 48 cycles after its last beat,
+       one reset per offset, so the frame is caught in every stage between its last beat
+       and its copies on egress. After each reset no frame that entered before it leaves,
+       and every counter and cell is at its reset state
    * - random_initial_state
      - every flop and RAM starts from a random value (``+verilator+rand+reset+2``) and
        the block still comes out of reset known and passes traffic

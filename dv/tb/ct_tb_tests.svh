@@ -8,6 +8,7 @@
 `include "ct_test_apb_errors.sv"
 `include "ct_test_random_backpressure.sv"
 `include "ct_test_reset_mid_traffic.sv"
+`include "ct_test_reset_decision_sweep.sv"
 `include "ct_test_random_initial_state.sv"
 `include "ct_test_dr4_sid_capacity.sv"
 `include "ct_test_dr5_result_in_place.sv"
@@ -85,6 +86,7 @@ task automatic run_test(input string name);
     "apb_errors": test_apb_errors();
     "random_backpressure": test_random_backpressure();
     "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_decision_sweep": test_reset_decision_sweep();
     "random_initial_state": test_random_initial_state();
     "dr4_sid_capacity": test_dr4_sid_capacity();
     "dr5_result_in_place": test_dr5_result_in_place();
