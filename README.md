@@ -205,7 +205,8 @@ Each line gives the issue and its reason.
 - An egress context leaves a gap within a frame when an urgent read waits four cycles or more and its MAC takes beats faster than the reads arrive. For a MAC that takes a beat in every cycle the gap lasts at most one cycle for each cycle of wait beyond three. The specification allows such gaps for a MAC that pulls faster than line rate, and `a_no_underrun` accepts a gap only while the context's read is still open 7 cycles after its request. No bound on the wait of an urgent read has been shown for eight ports pulling at line rate, so a read that waits that long under line-rate pulling would not be reported by the assertion, only by the gap check of the transmit port testbench, and the top-level testbench does not check for gaps.
 - The guaranteed stream identification capacity is any 8 keys, and the guaranteed forwarding database capacity any 4 keys. Larger figures are measured on random keys.
 - An SA hit renews the entry's age only through a learning request, so only passed frames on ports with learning enabled keep entries alive.
-- The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Row 21 (a line of the list engine's evaluation) left the table because the exact close replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, and rows 41 to 50 for the longest window, the list engine's evaluation, the list check, the far close and the entry-0 reader, one control and one data line each, Rows 51 and 52 (the relocation branch of a forwarding database INSERT and the reset value of one decision stage's valid flag) were chosen by hand rather than drawn, and `fdb_insert_relocation` and `reset_decision_sweep` catch them, so 50 rows run. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
+- The planted fault of row 24 (the last-gate line of the old stream gate step) left the table because the stream gate resume replaced its line. Row 21 (a line of the list engine's evaluation) left the table because the exact close replaced its line. Rows 33 to 40 were drawn for the stream gate resume, the list engine's countdown, the shared FIFO and the round-robin arbiter, and rows 41 to 50 for the longest window, the list engine's evaluation, the list check, the far close and the entry-0 reader, one control and one data line each. Rows 51 and 52 (the relocation branch of a forwarding database INSERT and the reset value of one decision stage's valid flag) were chosen by hand rather than drawn, and `fdb_insert_relocation` and `reset_decision_sweep` catch them, so 50 rows run. The draw leaves out simulation-only blocks, the later lines of a check macro and the condition of an error call.
+- `reset_decision_sweep` sweeps the reset over one 64-byte broadcast from one 10G port only, so a stage that holds a frame longer for a 1G source, a longer frame or a stream copy is caught at fewer offsets or not at all. Rows 51 and 52 are caught by top-level tests only, and neither the lookup nor any other unit testbench has a case for them.
 - Row 46 of the planted faults (`fetched_q` of the list check after a stop) cannot be killed either, because the start that ends the idle state clears the flag before it is read, and it is proved equivalent in the same way (`dv/mutants/check_fetched_equiv.sv`, 1-induction in 56 s). Row 48 (the reset value of the far close's run past the effective time, which is loaded in every cycle and not read in the first cycle after a reset) is proved equivalent by `dv/mutants/far_after_eff_equiv.sv` (46 s).
 - Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), cannot be killed by a test, because every gate of a group has its cycle time loaded before the walk reads it. It is proved equivalent instead, by a SymbiYosys miter of the module against the row's copy in which every other register agrees and `cycle_q` may differ only while its gate waits for its load (`dv/mutants/resume_cycle_equiv.sv`). eqy left the module undecided, because its induction cannot carry that relation and a walk can take about a thousand cycles. A change to the resume's states or load order can leave the proof undecided, and then `make mutants` fails until the relation is updated. Rows 9 and 10 remain waived. The same kind of proof of the scheduler, which contains the credit-based shapers, was still undecided after 5 to 16 minutes with each of five engines (k-induction with bitwuzla, yices and boolector, abc pdr, and abc scorr before pdr), and row 9 also needs the frame-end contract that `a_order_no_underflow` checks as an assumption.
 - `.ci/run` misses its 15-minute aim. In its last run, on a clean clone with an empty HOME of the tree before this line was written, lint and tests took 1,046 s (8 unit checks and 87 top-level runs pass, with no known failures) and formal ended clean at 1,060 s. The planted faults were still running when this line was written, so that run has no total. In that run the top-level testbench took 715 s to build, beside the unit testbench builds, against its 5-minute aim. Coverage is not part of `.ci/run`, so the 30-minute aim for a run that includes coverage, formal and all planted faults has not been measured.
