@@ -288,6 +288,19 @@ class ct_tb_env;
     end
   endtask
 
+  task automatic fdb_lookup(input mac_t mac, input vid_t vid, input bit view,
+                            output tbl_status_e status, output int unsigned slot,
+                            output fdb_entry_t entry);
+    logic [TBL_INDEX_W-1:0] index;
+    tbl_data_t response;
+    entry = '0;
+    entry.mac = mac;
+    entry.vid = vid;
+    u_apb.table_op(TBL_FDB, TOP_LOOKUP, view, '0, tbl_data_t'(entry), status, index, response);
+    entry = fdb_entry_t'(response[$bits(fdb_entry_t)-1:0]);
+    slot  = int'(index);
+  endtask
+
   task automatic vlan_write(input vid_t vid, input port_mask_t member, input port_mask_t untagged);
     vlan_entry_t entry;
     logic [TBL_INDEX_W-1:0] slot;

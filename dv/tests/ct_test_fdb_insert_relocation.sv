@@ -31,11 +31,11 @@ task automatic test_fdb_insert_relocation();
   start_dut();
 
   // keys whose candidate rows agree with the new key's in ways 0 to w
-  target = fdb_pick_mac(32'h5100);
+  target = unicast_mac(32'h5100);
   for (int way = 0; way < FDB_WAYS; way++) begin
     learned[way] = fdb_sharing_mac(target, VID, way + 1);
   end
-  second = fdb_pick_mac(32'h5200);
+  second = unicast_mac(32'h5200);
   for (int way = 0; way < FDB_WAYS; way++) begin
     statics[way] = fdb_sharing_mac(second, VID, way + 1);
   end
@@ -123,10 +123,6 @@ function automatic int unsigned fdb_slot(input mac_t mac, input vid_t vid, input
   return way * FDB_ROWS + int'(fdb_row(way, {vid, mac}));
 endfunction
 
-function automatic mac_t fdb_pick_mac(input int unsigned host);
-  return unicast_mac(host);
-endfunction
-
 // A unicast address whose rows agree with the key's in the first `shared` ways and differ in
 // the others. The hash is linear, so the differences that keep those rows form the null space
 // of their hash columns over the address bits other than the group bit.
@@ -186,24 +182,12 @@ function automatic mac_t fdb_sharing_mac(input mac_t base, input vid_t vid,
   return base;
 endfunction
 
-task automatic fdb_lookup(input mac_t mac, input vid_t vid, output tbl_status_e status,
-                          output int unsigned slot, output fdb_entry_t entry);
-  logic [TBL_INDEX_W-1:0] index;
-  tbl_data_t response;
-  entry = '0;
-  entry.mac = mac;
-  entry.vid = vid;
-  u_apb.table_op(TBL_FDB, TOP_LOOKUP, 1'b0, '0, tbl_data_t'(entry), status, index, response);
-  entry = fdb_entry_t'(response[$bits(fdb_entry_t)-1:0]);
-  slot  = int'(index);
-endtask
-
 task automatic fdb_expect_slot(input mac_t mac, input vid_t vid, input bit is_static,
                                input port_mask_t ports, input int unsigned expected_slot);
   tbl_status_e status;
   int unsigned slot;
   fdb_entry_t  entry;
-  fdb_lookup(mac, vid, status, slot, entry);
+  fdb_lookup(mac, vid, 1'b0, status, slot, entry);
   if (status != TST_OK || entry.is_static != is_static || entry.ports != ports ||
       slot != expected_slot) begin
     tb_error($sformatf(
@@ -227,7 +211,7 @@ task automatic fdb_expect_candidate(input mac_t mac, input vid_t vid, input bit 
   int unsigned slot;
   fdb_entry_t entry;
   bit own;
-  fdb_lookup(mac, vid, status, slot, entry);
+  fdb_lookup(mac, vid, 1'b0, status, slot, entry);
   own = 1'b0;
   for (int way = 0; way < FDB_WAYS; way++) if (slot == fdb_slot(mac, vid, way)) own = 1'b1;
   foreach (slot_of[other]) if (slot_of[other] == slot) own = 1'b0;
@@ -249,7 +233,7 @@ task automatic fdb_expect_absent(input mac_t mac, input vid_t vid);
   tbl_status_e status;
   int unsigned slot;
   fdb_entry_t  entry;
-  fdb_lookup(mac, vid, status, slot, entry);
+  fdb_lookup(mac, vid, 1'b0, status, slot, entry);
   if (status != TST_NOT_FOUND) begin
     tb_error(
         $sformatf(

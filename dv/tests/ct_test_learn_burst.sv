@@ -36,15 +36,10 @@ endtask
 
 // the learned entry of an address, read back through the table engine
 task automatic fdb_expect(input mac_t mac, input vid_t vid, input int unsigned port);
-  fdb_entry_t entry;
+  fdb_entry_t  entry;
   tbl_status_e status;
-  logic [TBL_INDEX_W-1:0] slot;
-  tbl_data_t response;
-  entry = '0;
-  entry.mac = mac;
-  entry.vid = vid;
-  u_apb.table_op(TBL_FDB, TOP_LOOKUP, 1'b1, '0, tbl_data_t'(entry), status, slot, response);
-  entry = fdb_entry_t'(response[$bits(fdb_entry_t)-1:0]);
+  int unsigned slot;
+  fdb_lookup(mac, vid, 1'b1, status, slot, entry);
   if (status != TST_OK || entry.ports != port_mask_t'(1 << port) || entry.is_static) begin
     tb_error($sformatf(
              "fdb %012x: status %s, ports %02x, expected learned on port %0d",
