@@ -367,6 +367,50 @@ package ct_pkg;
     len_t [NUM_TC-1:0]          max_sdu;
   } class_cfg_t;
 
+  // registers of a port's block, decoded from the offset
+  typedef enum logic [4:0] {
+    PORT_REG_NONE,
+    PORT_REG_VLAN,
+    PORT_REG_SPEED,
+    PORT_REG_PRIO_MAP,
+    PORT_REG_PREEMPT,
+    PORT_REG_QUEUE_LIMIT,
+    PORT_REG_LIMIT,
+    PORT_REG_GCL_LEN,
+    PORT_REG_CYCLE_TIME,
+    PORT_REG_CYCLE_EXT,
+    PORT_REG_HOLD_ADV,
+    PORT_REG_REL_ADV,
+    PORT_REG_CBS_CTRL,
+    PORT_REG_MAX_SDU,
+    PORT_REG_CBS_IDLE,
+    PORT_REG_CBS_SEND,
+    PORT_REG_CBS_HI,
+    PORT_REG_CBS_LO
+  } port_reg_e;
+
+  // layout of PORT_CBS_CTRL
+  typedef struct packed {
+    logic [16:0] reserved_hi;
+    tc_t         tc1;
+    logic [2:0]  reserved_en1;
+    logic        enable1;
+    logic        reserved_tc0;
+    tc_t         tc0;
+    logic [2:0]  reserved_en0;
+    logic        enable0;
+  } cbs_ctrl_reg_t;
+
+  // layout of PORT_VLAN
+  typedef struct packed {
+    logic [13:0] reserved_hi;
+    logic        learn_en;
+    logic        vlan_filter_en;
+    logic        reserved_lo;
+    pcp_t        default_pcp;
+    vid_t        pvid;
+  } port_vlan_reg_t;
+
   // recovery parameters of one stream (TBL_RCVY); periods and timeouts count sweep ticks
   typedef struct packed {
     logic [3:0]  latent_paths;

@@ -48,6 +48,7 @@ rtl/ct_stats.sv
 rtl/ct_commit.sv
 rtl/ct_cfg_table.sv
 rtl/ct_tbl_route.sv
+rtl/ct_cfg_port_regs.sv
 rtl/ct_cfg_port.sv
 rtl/ct_cfg.sv
 rtl/ct_switch.sv

@@ -53,4 +53,5 @@ export SYNTH_HIERARCHICAL = 0
 export ADDITIONAL_LEFS += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b).lef)
 export WC_LIB_FILES += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b)_WC.lib)
 export BC_LIB_FILES += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b)_BC.lib)
+export ADDITIONAL_GDS += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/6_final.gds)
 endif

@@ -54,7 +54,7 @@ synth-clean:
 #   ct_stats           33,031, 54,704 alone
 #   ct_rx_port         48,227 (one of eight, 385,816 in all), 48,146 alone
 #   ct_queue_mgr       49,334, 52,116 alone
-#   ct_cfg_port        69,134 alone (a single module, so it cannot be split further)
+#   ct_cfg_port_regs   one port's registers, eight in ct_cfg
 #   ct_rcvy            part of ct_decide
 #   ct_meter           36,981 alone
 #   ct_stream_gates    40,558 alone
@@ -77,7 +77,11 @@ synth-clean:
 PNR_FLOW_ARGS_ct_tbl_route = CORE_UTILIZATION=5
 PNR_FLOW_ARGS_ct_cfg = CORE_UTILIZATION=10
 
-PNR_BLOCKS_ct_cfg = ct_cfg_port
+# The buffer's 28 RAM macros are placed with the platform's 10 um halo, because the channels left
+# by a 2 um halo took repair buffers that detailed placement could not legalize.
+PNR_FLOW_ARGS_ct_buffer = MACRO_PLACE_HALO="10 10"
+
+PNR_BLOCKS_ct_cfg = ct_cfg_port_regs
 PNR_BLOCKS_ct_decide = ct_rcvy
 PNR_BLOCKS_ct_psfp = ct_meter ct_stream_gates
 PNR_BLOCKS_ct_tx_port = ct_gcl_engine ct_scheduler ct_tx_ctx

@@ -19,7 +19,7 @@ build_tb() {
     { tail -n 40 "$build/$top.build.log"; return 1; }
 }
 
-cfg_rtl=("$root/rtl/ct_pkg.sv" "$root/rtl/ct_commit.sv" "$root/rtl/ct_cfg_table.sv" "$root/rtl/ct_cfg_port.sv"
+cfg_rtl=("$root/rtl/ct_pkg.sv" "$root/rtl/ct_commit.sv" "$root/rtl/ct_cfg_table.sv" "$root/rtl/ct_cfg_port_regs.sv" "$root/rtl/ct_cfg_port.sv"
   "$root/rtl/ct_cfg.sv")
 build_tb tb_ct_cfg "${cfg_rtl[@]}" "$here/tb_ct_cfg.sv" &
 build_tb tb_ct_stats "$root/rtl/ct_pkg.sv" "$root/rtl/ct_ram_sp.sv" "$root/rtl/ct_stats_stream.sv" "$root/rtl/ct_stats.sv" "$here/tb_ct_stats.sv" &
