@@ -5,7 +5,7 @@ module ct_commit_formal
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic [7:0] now_i,
+    input logic [7:0] now_next_i,
     input logic time_step_i,
     input logic arm_i,
     input logic cancel_i,
@@ -25,6 +25,7 @@ module ct_commit_formal
   localparam int unsigned LEAD = 6;
   localparam logic [7:0] NOW_MAX = 8'd230;
 
+  logic [7:0] now_q;
   logic armed;
   logic pending;
   logic syncing;
@@ -51,7 +52,8 @@ module ct_commit_formal
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .now_i          (now_i),
+      .now_i          (now_q),
+      .now_next_i     (now_next_i),
       .time_step_i    (time_step_i),
       .arm_i          (arm_i),
       .cancel_i       (cancel_i),
@@ -87,6 +89,15 @@ module ct_commit_formal
   logic started_q = 1'b0;
   logic past_valid_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // the block time, registered from its next value as the time unit does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_next_i;
+    end
+  end
 
   // The register block arms only an idle engine, and an ARM write has its setup phase out of
   // reset. It holds COMMIT_TIME and COMMIT_CYCLE while armed, and the sync answers only a
@@ -124,7 +135,7 @@ module ct_commit_formal
 
   always_comb begin
     assume (rst_ni == started_q);
-    assume (now_i <= NOW_MAX);
+    assume (now_next_i <= NOW_MAX);
     if (rst_ni) begin
       if (arm_i) begin
         assume (!armed && !syncing && past_valid_q);
@@ -154,7 +165,7 @@ module ct_commit_formal
     if (!rst_ni) begin
       lead_q <= '0;
     end else begin
-      lead_q <= now_i + 8'(LEAD);
+      lead_q <= now_q + 8'(LEAD);
     end
   end
 
@@ -218,7 +229,8 @@ module ct_commit_formal
 
       // the flip, in the first cycle at or after the effective time in which the check is not
       // busy
-      assert (flip == (pending && (now_i >= effective) && !checking_q));
+      assert (flip == (pending && (now_q >= effective) && !checking_q));
+      assert (u_dut.reached_q == (now_q >= effective));
       assert (!flip || !canceled_q);
       assert (!canceled_q || !armed);
       if (past_valid_q) begin

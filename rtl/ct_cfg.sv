@@ -24,6 +24,7 @@ module ct_cfg
     output logic                irq_o,
 
     input  time_t                                     now_i,
+    input  time_t                                     now_next_i,
     input  logic                                      time_step_i,
     input  logic                                      init_done_i,
     output logic                                      ready_o,
@@ -563,6 +564,7 @@ module ct_cfg
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .now_i          (now_i),
+      .now_next_i     (now_next_i),
       .time_step_i    (time_step_i),
       .arm_i          (commit_arm),
       .cancel_i       (commit_cancel),

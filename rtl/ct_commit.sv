@@ -10,6 +10,7 @@ module ct_commit
     input logic clk_i,
     input logic rst_ni,
     input logic [TIME_BITS-1:0] now_i,
+    input logic [TIME_BITS-1:0] now_next_i,
     input logic time_step_i,
 
     input logic                       arm_i,
@@ -65,6 +66,10 @@ module ct_commit
   } state_e;
 
   state_e state_q, state_d;
+
+  // now_i >= effective_q, registered from the next block time so that the flip, which fans
+  // out to every list engine, starts at a flip-flop
+  logic   reached_q;
   stamp_t lead_time_q;
   logic [CYCLE_W-1:0] cycle_q, cycle_d;
   stamp_t threshold_q, threshold_d;
@@ -100,7 +105,7 @@ module ct_commit
   assign decide  = !tbl_busy_i && !(cancel_i && armed_o)
                  && (((state_q == ST_IDLE) && arm_i) || (state_q == ST_WAIT_TABLE));
   assign late = (time_i < lead_time_q);
-  assign flip = (state_q == ST_ARMED) && (now_i >= effective_q) && !check_busy_i;
+  assign flip = (state_q == ST_ARMED) && reached_q && !check_busy_i;
   assign partial = {remainder_q, dividend_q[TIME_BITS-1]};
 
   always_comb begin
@@ -232,6 +237,14 @@ module ct_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      reached_q <= 1'b1;
+    end else begin
+      reached_q <= (now_next_i >= effective_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       state_q         <= ST_IDLE;
       cycle_q         <= '0;
       threshold_q     <= '0;
@@ -286,6 +299,7 @@ module ct_commit
   `CT_ASSERT(a_flip_toggles_ver, flip_o |=> (ver_o != $past(ver_o)))
   `CT_ASSERT(a_ver_only_at_flip, !flip_o |=> $stable(ver_o))
   `CT_ASSERT(a_flip_not_early, flip_o |-> (now_i >= effective_q))
+  `CT_ASSERT(a_reached_exact, reached_q == (now_i >= effective_q))
   `CT_ASSERT(a_flip_after_check, flip_o |-> !check_busy_i)
   `CT_ASSERT(a_check_arms, check_o |=> armed_o)
   `CT_ASSERT(a_refuse_while_checked, refuse_i |-> check_busy_i)

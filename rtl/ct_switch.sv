@@ -48,6 +48,7 @@ module ct_switch
 
   // time and configuration
   time_t now;
+  time_t now_next;
   logic time_step;
   logic time_valid;
   port_cfg_t [NUM_PORTS-1:0] port_cfg;
@@ -199,6 +200,7 @@ module ct_switch
       .rst_ni    (rst_n),
       .ptp_time_i(ptp_time_i),
       .now_o     (now),
+      .now_next_o(now_next),
       .step_o    (time_step),
       .valid_o   (time_valid)
   );
@@ -224,6 +226,7 @@ module ct_switch
       .pslverr_o       (pslverr_o),
       .irq_o           (irq_o),
       .now_i           (now),
+      .now_next_i      (now_next),
       .time_step_i     (time_step),
       .init_done_i     (init_done),
       .ready_o         (ready_o),

@@ -7,6 +7,7 @@ module ct_time
     input  logic              rst_ni,
     input  logic  [PTP_W-1:0] ptp_time_i,
     output time_t             now_o,
+    output time_t             now_next_o,
     output logic              step_o,
     output logic              valid_o
 );
@@ -176,9 +177,10 @@ module ct_time
     end
   end
 
-  assign now_o   = now_q;
-  assign step_o  = step_q;
-  assign valid_o = valid_q;
+  assign now_o      = now_q;
+  assign now_next_o = now_d;
+  assign step_o     = step_q;
+  assign valid_o    = valid_q;
 
   `CT_ASSERT(a_valid_sticky, valid_q |=> valid_q)
   `CT_ASSERT(a_step_when_valid, step_q |-> valid_q)

@@ -129,14 +129,17 @@ module tb_ct_cfg;
 
   always #5 clk = !clk;
 
+  // the block time of the next cycle, as the time unit gives it
+  time_t now_next;
+  assign now_next = jump_pending ? jump_value : now + time_t'(now_step);
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    now   <= now_next;
     if (jump_pending) begin
-      now <= jump_value;
       time_step <= 1'b1;
       jump_pending = 0;
     end else begin
-      now <= now + time_t'(now_step);
       time_step <= 1'b0;
     end
   end
@@ -176,6 +179,7 @@ module tb_ct_cfg;
       .pslverr_o      (pslverr),
       .irq_o          (irq),
       .now_i          (now),
+      .now_next_i     (now_next),
       .time_step_i    (time_step),
       .init_done_i    (init_done),
       .ready_o        (ready),

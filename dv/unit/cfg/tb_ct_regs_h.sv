@@ -117,9 +117,12 @@ module tb_ct_regs_h;
 
   always #5 clk = !clk;
 
+  time_t now_next;
+  assign now_next = now + 64'd3;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    now   <= now + 64'd3;
+    now   <= now_next;
   end
 
   ct_cfg dut (
@@ -137,6 +140,7 @@ module tb_ct_regs_h;
       .pslverr_o      (pslverr),
       .irq_o          (irq),
       .now_i          (now),
+      .now_next_i     (now_next),
       .time_step_i    (1'b0),
       .init_done_i    (init_done),
       .ready_o        (ready),

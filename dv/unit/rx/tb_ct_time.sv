@@ -11,6 +11,9 @@ module tb_ct_time;
   logic rst_n = 1'b0;
   logic [PTP_W-1:0] ptp_time;
   time_t now;
+  time_t now_next;
+  time_t now_next_q;
+  bit now_next_seen = 1'b0;
   logic step;
   logic valid;
 
@@ -21,9 +24,24 @@ module tb_ct_time;
       .rst_ni    (rst_n),
       .ptp_time_i(ptp_time),
       .now_o     (now),
+      .now_next_o(now_next),
       .step_o    (step),
       .valid_o   (valid)
   );
+
+  // the next block time is the block time of the following cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_next_seen <= 1'b0;
+    end else begin
+      if (now_next_seen && (now != now_next_q)) begin
+        $error("now %0d, next value given a cycle before %0d", now, now_next_q);
+        errors++;
+      end
+      now_next_q    <= now_next;
+      now_next_seen <= 1'b1;
+    end
+  end
 
   // time source
   longint unsigned sec;
