@@ -8,6 +8,8 @@ SYN_UNITS ?= ct_rx_port ct_classify ct_psfp ct_decide ct_buffer ct_queue_mgr ct_
   ct_cfg ct_stats ct_gcl_tables ct_tbl_route
 SYN_WORK ?= $(abspath $(BUILD))/synth
 SYN_CORES ?= 1
+# flow runs at a time (the lookup unit's synthesis alone needs several GB)
+SYN_JOBS ?= 2
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(SYN_CORES)
 syn_netlist = $(SYN_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -28,7 +30,9 @@ synth-top:
 syn_libs = $(shell $(SYN_FLOW) -s WORK_HOME=$(SYN_WORK)/$(SYN_TOP) DESIGN_NAME=$(SYN_TOP) \
   print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
-synth: $(addprefix synth-unit-,$(SYN_UNITS)) synth-top
+# negative setup or hold slack, or a missing figure, fails the target
+synth:
+	$(MAKE) -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-top
 	mkdir -p $(SYN_REPORTS)
 	CT_SYN_LIBS="$(syn_libs)" CT_SYN_TOP=$(SYN_TOP) CT_SYN_SDC=$(CURDIR)/syn/constraint.sdc \
 	  CT_SYN_NETLISTS="$(SYN_TOP_NETLIST) $(foreach u,$(SYN_UNITS),$(call syn_netlist,$(u)))" \
@@ -36,6 +40,8 @@ synth: $(addprefix synth-unit-,$(SYN_UNITS)) synth-top
 	  syn/sta_pre.tcl > $(SYN_REPORTS)/sta_pre.log 2>&1 || (tail -30 $(SYN_REPORTS)/sta_pre.log; false)
 	! grep "Creating black box" $(SYN_REPORTS)/sta_pre.log
 	cat $(SYN_REPORTS)/sta_pre_summary.txt $(SYN_REPORTS)/sta_pre_units.txt
+	awk '/^worst slack (max|min) / { seen++; if ($$4 !~ /^-?[0-9.]+$$/ || $$4 < 0) bad = 1 } \
+	  END { exit (seen != 2 || bad) }' $(SYN_REPORTS)/sta_pre_summary.txt
 
 synth-clean:
 	rm -rf $(SYN_WORK)
@@ -77,9 +83,10 @@ synth-clean:
 PNR_FLOW_ARGS_ct_tbl_route = CORE_UTILIZATION=5
 PNR_FLOW_ARGS_ct_cfg = CORE_UTILIZATION=10
 
-# The buffer's 28 RAM macros are placed with the platform's 10 um halo, because the channels left
-# by a 2 um halo took repair buffers that detailed placement could not legalize.
-PNR_FLOW_ARGS_ct_buffer = MACRO_PLACE_HALO="10 10"
+# The buffer's 30 RAM macros are placed with the platform's 10 um halo, because the channels left
+# by a 2 um halo took repair buffers that detailed placement could not legalize. At 40% the die
+# has no room for three rows of macros with that halo.
+PNR_FLOW_ARGS_ct_buffer = MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30
 
 PNR_BLOCKS_ct_cfg = ct_cfg_port_regs
 PNR_BLOCKS_ct_decide = ct_rcvy
@@ -92,8 +99,9 @@ PNR_RUNS ?= ct_rst_sync ct_time ct_tbl_route ct_gcl_tables ct_buffer ct_stats ct
   ct_queue_mgr $(PNR_PARTS) $(PNR_SPLIT)
 
 PNR_WORK ?= $(abspath $(BUILD))/pnr
-PNR_CORES ?= 2
+# two runs at a time share the machine's cores
 PNR_JOBS ?= 2
+PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
 pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK)/$(1) \
   DESIGN_NAME=$(1) CT_BLOCKS="$(PNR_BLOCKS_$(1))" CT_BLOCK_HOME=$(PNR_WORK) $(PNR_FLOW_ARGS_$(1))
@@ -101,8 +109,10 @@ pnr_results = $(PNR_WORK)/$(1)/results/asap7/$(1)/base
 
 .PHONY: pnr pnr-report pnr-clean $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
 
+# every run goes on past the failure of another, and the report fails the target for any run
+# that failed or missed
 pnr:
-	$(MAKE) -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS))
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS))
 	python3 syn/pnr_report.py $(PNR_WORK) $(PNR_RUNS)
 
 pnr-report:
@@ -122,6 +132,7 @@ $(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
 
 $(addprefix pnr-,$(PNR_RUNS)): export TMPDIR = /tmp
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-synth-%
+	rm -f $(PNR_WORK)/$*/reports/asap7/$*/base/6_corners.rpt
 	/usr/bin/time -v $(call pnr_flow,$*) finish $(if $(filter $*,$(PNR_PARTS)),generate_abstract) \
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || (tail -40 $(PNR_WORK)/$*/flow.log; false)
 	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners \
