@@ -42,6 +42,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# A part, laid out for another run to place as a macro, routes up to M5 and keeps its power grid
+# there, so that the placing run's M6 straps can pass over it and connect to it.
+CT_PART ?= 0
+ifeq ($(CT_PART),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # units laid out in their own runs and placed here as macros, from their abstracts
 CT_BLOCKS ?=
 CT_BLOCK_HOME ?=
@@ -54,4 +62,6 @@ export ADDITIONAL_LEFS += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b
 export WC_LIB_FILES += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b)_WC.lib)
 export BC_LIB_FILES += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/$(b)_BC.lib)
 export ADDITIONAL_GDS += $(foreach b,$(CT_BLOCKS),$(call ct_block_dir,$(b))/6_final.gds)
+export PDN_TCL = $(CT_SYN_DIR)/pdn_parent.tcl
+export CT_BLOCKS
 endif

@@ -90,7 +90,7 @@ PNR_FLOW_ARGS_ct_buffer = MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30
 
 PNR_BLOCKS_ct_cfg = ct_cfg_port_regs
 PNR_BLOCKS_ct_decide = ct_rcvy
-PNR_BLOCKS_ct_psfp = ct_meter ct_stream_gates
+PNR_BLOCKS_ct_psfp = ct_meter ct_stream_gate_engine
 PNR_BLOCKS_ct_tx_port = ct_gcl_engine ct_scheduler ct_tx_ctx
 PNR_BLOCKS_ct_classify = ct_sid_table ct_fdb
 PNR_SPLIT = ct_cfg ct_decide ct_psfp ct_tx_port ct_classify
@@ -102,9 +102,11 @@ PNR_WORK ?= $(abspath $(BUILD))/pnr
 # two runs at a time share the machine's cores
 PNR_JOBS ?= 2
 PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
-pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# The flow is run with --stop, because it does not build when keep-going comes down from make pnr.
+pnr_flow = $(MAKE) --no-print-directory --stop -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK)/$(1) \
-  DESIGN_NAME=$(1) CT_BLOCKS="$(PNR_BLOCKS_$(1))" CT_BLOCK_HOME=$(PNR_WORK) $(PNR_FLOW_ARGS_$(1))
+  DESIGN_NAME=$(1) CT_BLOCKS="$(PNR_BLOCKS_$(1))" CT_BLOCK_HOME=$(PNR_WORK) \
+  CT_PART=$(if $(filter $(1),$(PNR_PARTS)),1,0) $(PNR_FLOW_ARGS_$(1))
 pnr_results = $(PNR_WORK)/$(1)/results/asap7/$(1)/base
 
 .PHONY: pnr pnr-report pnr-clean $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
