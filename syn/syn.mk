@@ -102,8 +102,9 @@ PNR_WORK ?= $(abspath $(BUILD))/pnr
 # two runs at a time share the machine's cores
 PNR_JOBS ?= 2
 PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
-# The flow is run with --stop, because it does not build when keep-going comes down from make pnr.
-pnr_flow = $(MAKE) --no-print-directory --stop -C $(FLOW_HOME) \
+# The flow runs serially and stops at its first error, whatever make pnr was given, because with
+# jobs from make pnr it asks for a floorplan file before the step that writes it.
+pnr_flow = $(MAKE) --no-print-directory --stop -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK)/$(1) \
   DESIGN_NAME=$(1) CT_BLOCKS="$(PNR_BLOCKS_$(1))" CT_BLOCK_HOME=$(PNR_WORK) \
   CT_PART=$(if $(filter $(1),$(PNR_PARTS)),1,0) $(PNR_FLOW_ARGS_$(1))
