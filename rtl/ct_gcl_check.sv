@@ -12,6 +12,7 @@ module ct_gcl_check
     input logic [         31:0] cycle_i,
 
     input  logic                   free_i,
+    output logic                   ram_req_o,
     output logic                   ram_en_o,
     output logic                   ram_we_o,
     output logic      [GCL_AW-1:0] ram_addr_o,
@@ -118,24 +119,26 @@ module ct_gcl_check
 
   // ram port, taken only in cycles the list engine leaves free
   always_comb begin
-    ram_en_o    = 1'b0;
+    ram_req_o   = 1'b0;
     ram_we_o    = 1'b0;
     ram_addr_o  = read_index_q;
     ram_wdata_o = '{run: run, entry: entry};
     unique case (state_q)
-      ST_SCAN: ram_en_o = free_i && more_q;
+      ST_SCAN: ram_req_o = more_q;
       ST_READ: begin
-        ram_en_o   = free_i;
+        ram_req_o  = 1'b1;
         ram_addr_o = index_q;
       end
       ST_WRITE: begin
-        ram_en_o   = free_i;
+        ram_req_o  = 1'b1;
         ram_we_o   = 1'b1;
         ram_addr_o = index_q;
       end
       default: ;
     endcase
   end
+
+  assign ram_en_o = free_i && ram_req_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

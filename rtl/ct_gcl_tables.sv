@@ -83,6 +83,7 @@ module ct_gcl_tables
   logic [NUM_PORTS-1:0] check_busy;
   logic [NUM_PORTS-1:0] check_scanned;
   logic [NUM_PORTS-1:0] check_refused;
+  logic [NUM_PORTS-1:0] check_req;
   logic [NUM_PORTS-1:0] check_en;
   logic [NUM_PORTS-1:0] check_we;
   logic [NUM_PORTS-1:0][GCL_AW-1:0] check_addr;
@@ -127,19 +128,24 @@ module ct_gcl_tables
           ram_addr[port][bank] = init_idx_q[GCL_AW-1:0];
         end
       end
-      if (rd_en_i[port]) begin
-        ram_en[port][rd_bank_i[port]]   = 1'b1;
-        ram_addr[port][rd_bank_i[port]] = rd_addr_i[port];
-      end
       if (copy_go[port]) begin
         ram_en[port][ver_i]   = 1'b1;
         ram_addr[port][ver_i] = copy_idx_q[port][GCL_AW-1:0];
       end
-      if (check_en[port]) begin
+
+      // The check's request is placed before the engine's read, which overrides it in the
+      // cycles that the check sees as not free, so the engine's request stays off the path
+      // from the check to the RAM.
+      if (check_req[port] && !init_q) begin
         ram_en[port][!ver_i]    = 1'b1;
         ram_we[port][!ver_i]    = check_we[port];
         ram_addr[port][!ver_i]  = check_addr[port];
         ram_wdata[port][!ver_i] = check_wdata[port];
+      end
+      if (rd_en_i[port]) begin
+        ram_en[port][rd_bank_i[port]]   = 1'b1;
+        ram_we[port][rd_bank_i[port]]   = 1'b0;
+        ram_addr[port][rd_bank_i[port]] = rd_addr_i[port];
       end
       if (copy_rd_q[port]) begin
         ram_en[port][!ver_i]    = 1'b1;
@@ -192,6 +198,7 @@ module ct_gcl_tables
         .len_i      (sched_admin[port].gcl_len),
         .cycle_i    (sched_admin[port].cycle_time),
         .free_i     (check_free[port]),
+        .ram_req_o  (check_req[port]),
         .ram_en_o   (check_en[port]),
         .ram_we_o   (check_we[port]),
         .ram_addr_o (check_addr[port]),

@@ -17,6 +17,7 @@ module check_fetched_equiv
   localparam logic [1:0] ST_IDLE = 2'd0;
 
   typedef struct packed {
+    logic              ram_req;
     logic              ram_en;
     logic              ram_we;
     logic [GCL_AW-1:0] ram_addr;
@@ -36,6 +37,7 @@ module check_fetched_equiv
 
   ct_gcl_check_gold gold (
       .*,
+      .ram_req_o  (gold_out.ram_req),
       .ram_en_o   (gold_out.ram_en),
       .ram_we_o   (gold_out.ram_we),
       .ram_addr_o (gold_out.ram_addr),
@@ -47,6 +49,7 @@ module check_fetched_equiv
 
   ct_gcl_check_gate gate (
       .*,
+      .ram_req_o  (gate_out.ram_req),
       .ram_en_o   (gate_out.ram_en),
       .ram_we_o   (gate_out.ram_we),
       .ram_addr_o (gate_out.ram_addr),
