@@ -53,6 +53,7 @@ module ct_gcl_tables
   /* verilator lint_on UNUSEDSIGNAL */
   port_t cmd_port;
   logic cmd_bank;
+  logic cmd_req;
   logic cmd_go;
   logic cmd_read_q;
 
@@ -63,6 +64,7 @@ module ct_gcl_tables
   copy_t [NUM_PORTS-1:0] copy_idx_q;
   logic [NUM_PORTS-1:0] copy_rd_q;
   logic [NUM_PORTS-1:0] copy_done;
+  logic [NUM_PORTS-1:0] copy_req;
   logic [NUM_PORTS-1:0] copy_go;
 
   logic [NUM_PORTS-1:0] written_q;
@@ -105,16 +107,20 @@ module ct_gcl_tables
   assign cmd_bank = (cmd_q.op == TOP_WRITE) ? !ver_i : (cmd_q.view ? ver_i : !ver_i);
 
   // the command waits while its bank is read by the list engine of its port or under check
-  assign cmd_go = (state_q == ST_ACCESS) && !init_q && !sync_q
-      && !(rd_en_i[cmd_port] && rd_bank_i[cmd_port] == cmd_bank)
+  assign cmd_req = (state_q == ST_ACCESS) && !init_q && !sync_q
       && !(check_busy_o[cmd_port] && cmd_bank == !ver_i);
+  assign cmd_go = cmd_req && !(rd_en_i[cmd_port] && rd_bank_i[cmd_port] == cmd_bank);
 
   // sync: read the operational entry, write it into the admin bank a cycle later
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_copy
     assign copy_done[port] = copy_idx_q[port][GCL_AW];
-    assign copy_go[port] = sync_q && !copy_done[port] && !(rd_en_i[port] && rd_bank_i[port] == ver_i);
+    assign copy_req[port]  = sync_q && !copy_done[port];
+    assign copy_go[port]   = copy_req[port] && !(rd_en_i[port] && rd_bank_i[port] == ver_i);
   end
 
+  // Every other access yields to the list engine's read of its bank, so each is placed here
+  // before that read, which overrides it in the cycles the other sees as taken. The engine's
+  // request then reaches the RAM through one multiplexer, not through the others' decisions.
   always_comb begin
     ram_en    = '0;
     ram_we    = '0;
@@ -128,24 +134,15 @@ module ct_gcl_tables
           ram_addr[port][bank] = init_idx_q[GCL_AW-1:0];
         end
       end
-      if (copy_go[port]) begin
+      if (copy_req[port]) begin
         ram_en[port][ver_i]   = 1'b1;
         ram_addr[port][ver_i] = copy_idx_q[port][GCL_AW-1:0];
       end
-
-      // The check's request is placed before the engine's read, which overrides it in the
-      // cycles that the check sees as not free, so the engine's request stays off the path
-      // from the check to the RAM.
       if (check_req[port] && !init_q) begin
         ram_en[port][!ver_i]    = 1'b1;
         ram_we[port][!ver_i]    = check_we[port];
         ram_addr[port][!ver_i]  = check_addr[port];
         ram_wdata[port][!ver_i] = check_wdata[port];
-      end
-      if (rd_en_i[port]) begin
-        ram_en[port][rd_bank_i[port]]   = 1'b1;
-        ram_we[port][rd_bank_i[port]]   = 1'b0;
-        ram_addr[port][rd_bank_i[port]] = rd_addr_i[port];
       end
       if (copy_rd_q[port]) begin
         ram_en[port][!ver_i]    = 1'b1;
@@ -153,12 +150,17 @@ module ct_gcl_tables
         ram_addr[port][!ver_i]  = copy_idx_q[port][GCL_AW-1:0] - GCL_AW'(1);
         ram_wdata[port][!ver_i] = ram_rdata[port][ver_i];
       end
-    end
-    if (cmd_go) begin
-      ram_en[cmd_port][cmd_bank]    = 1'b1;
-      ram_we[cmd_port][cmd_bank]    = (cmd_q.op == TOP_WRITE);
-      ram_addr[cmd_port][cmd_bank]  = cmd_q.index[GCL_AW-1:0];
-      ram_wdata[cmd_port][cmd_bank] = '{run: '0, entry: gcl_entry_t'(cmd_q.data[ENTRY_W-1:0])};
+      if (cmd_req && (cmd_port == port_t'(port))) begin
+        ram_en[port][cmd_bank]    = 1'b1;
+        ram_we[port][cmd_bank]    = (cmd_q.op == TOP_WRITE);
+        ram_addr[port][cmd_bank]  = cmd_q.index[GCL_AW-1:0];
+        ram_wdata[port][cmd_bank] = '{run: '0, entry: gcl_entry_t'(cmd_q.data[ENTRY_W-1:0])};
+      end
+      if (rd_en_i[port]) begin
+        ram_en[port][rd_bank_i[port]]   = 1'b1;
+        ram_we[port][rd_bank_i[port]]   = 1'b0;
+        ram_addr[port][rd_bank_i[port]] = rd_addr_i[port];
+      end
     end
   end
 
