@@ -40,7 +40,9 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+# Macros keep the platform's 10 um halo. With 2 um the repair buffers of the channels between
+# macros could not be legalized in detailed placement.
+export MACRO_PLACE_HALO = 10 10
 
 # A part, laid out for another run to place as a macro, routes up to M5 and keeps its power grid
 # there, so that the placing run's M6 straps can pass over it and connect to it.
@@ -48,6 +50,8 @@ CT_PART ?= 0
 ifeq ($(CT_PART),1)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+# four routing layers need more room than six
+export CORE_UTILIZATION = 30
 endif
 
 # units laid out in their own runs and placed here as macros, from their abstracts

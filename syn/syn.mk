@@ -83,10 +83,10 @@ synth-clean:
 PNR_FLOW_ARGS_ct_tbl_route = CORE_UTILIZATION=5
 PNR_FLOW_ARGS_ct_cfg = CORE_UTILIZATION=10
 
-# The buffer's 30 RAM macros are placed with the platform's 10 um halo, because the channels left
-# by a 2 um halo took repair buffers that detailed placement could not legalize. At 40% the die
-# has no room for three rows of macros with that halo.
-PNR_FLOW_ARGS_ct_buffer = MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30
+# The 30 RAM macros of the buffer and the 24 of the queue manager, with their 10 um halos, need
+# more room than 40% utilization leaves them.
+PNR_FLOW_ARGS_ct_buffer = CORE_UTILIZATION=30
+PNR_FLOW_ARGS_ct_queue_mgr = CORE_UTILIZATION=30
 
 PNR_BLOCKS_ct_cfg = ct_cfg_port_regs
 PNR_BLOCKS_ct_decide = ct_rcvy
