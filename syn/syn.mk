@@ -49,31 +49,30 @@ synth-clean:
 # layout with the openroad flow, one run per unit or, for the units above about 60,000 cells, one run
 # per large submodule and one for the rest of the unit with those submodules placed as macros
 
-# Run and expected cells. The figures are from the last synthesis of the whole design, except
-# where a second figure is given from a flow synthesis of that run alone on the present tree. A unit
-# laid out by parts lists its total on the run that assembles it.
-#   ct_rst_sync        4,034 with ct_time and the top level glue, 7 alone
-#   ct_time            4,034 with ct_rst_sync and the top level glue, 3,985 alone
-#   ct_tbl_route       7,208, 7,208 alone
-#   ct_gcl_tables      9,995, 9,995 alone
-#   ct_buffer          10,132, 10,187 alone
-#   ct_stats           33,031, 54,704 alone
-#   ct_rx_port         48,227 (one of eight, 385,816 in all), 48,146 alone
-#   ct_queue_mgr       49,334, 52,116 alone
-#   ct_cfg_port_regs   one port's registers, eight in ct_cfg
-#   ct_rcvy            part of ct_decide
-#   ct_meter           36,981 alone
-#   ct_stream_gates    40,558 alone
-#   ct_gcl_engine      24,380 alone
-#   ct_scheduler       26,515 alone
-#   ct_tx_ctx          17,177 alone, two in each transmit port
-#   ct_sid_table       part of ct_classify
-#   ct_fdb             part of ct_classify
-#   ct_cfg             36,339, 10,293 alone without ct_cfg_port
-#   ct_decide          64,743 with ct_rcvy
-#   ct_psfp            83,639 with ct_meter and ct_stream_gates, 4,121 alone without them
-#   ct_tx_port         89,066 with its parts, 4,014 alone without them
-#   ct_classify        146,469 with ct_sid_table and ct_fdb
+# Run and expected cells, from the whole-design synthesis of make synth on the present tree
+# (cells of the instance, which for a part placed elsewhere is also its run)
+#   ct_rst_sync        3
+#   ct_time            509
+#   ct_tbl_route       7,208
+#   ct_buffer          10,173 and 30 RAM macros
+#   ct_gcl_tables      53,160 and 16 RAM macros
+#   ct_stats           51,262
+#   ct_rx_port         48,146 (one of eight)
+#   ct_queue_mgr       52,254 and 24 RAM macros
+#   ct_cfg_port_regs   about 6,300 (one of eight, in ct_cfg)
+#   ct_rcvy            44,438 (in ct_decide)
+#   ct_meter           36,352 (in ct_psfp)
+#   ct_stream_gate_engine  28,608 (in ct_psfp)
+#   ct_gcl_engine      about 52,000 (in ct_tx_port)
+#   ct_scheduler       about 29,000 (in ct_tx_port)
+#   ct_tx_ctx          about 17,700 (two in ct_tx_port)
+#   ct_sid_table       88,461 (in ct_classify)
+#   ct_fdb             27,656 (in ct_classify)
+#   ct_cfg             91,662 with its register blocks
+#   ct_decide          64,042 with ct_rcvy
+#   ct_psfp            106,635 with ct_meter and ct_stream_gate_engine
+#   ct_tx_port         131,359 with its parts
+#   ct_classify        150,568 with ct_sid_table and ct_fdb
 # The receive and transmit ports are laid out once with PORT = 0, because the port number only sets
 # a constant, and the two egress contexts of a transmit port share one layout.
 

@@ -64,8 +64,8 @@ The EDA tools are the ones on the path of the reference machine (Verilator 5.052
 | `make target-gate` | the scheduled-start target over random lists (outside per-landing CI) |
 | `make target-commit` | 200 random commits under full load (outside per-landing CI) |
 | `make model` | Murphi model checks of sequence recovery with rumur (outside CI) |
-| `make synth` | synthesis of the large units in their own OpenROAD flow runs and of the top level with them as black boxes, then pre-placement timing of the linked netlists on ASAP7 (outside CI, use `make -j2 synth`) |
-| `make pnr` | layout of every unit or part in the OpenROAD flow on ASAP7 at the WC and BC corners, two runs at a time, then one line a run from `make pnr-report` (outside CI; `make pnr-<run>` runs one) |
+| `make synth` | synthesis of the large units in their own OpenROAD flow runs, two at a time, and of the top level with them as black boxes, then pre-placement timing of the linked netlists on ASAP7; fails on negative setup or hold slack (outside CI) |
+| `make pnr` | layout of every unit or part in the OpenROAD flow on ASAP7 at the WC and BC corners, two runs at a time with half the cores each; every run goes on past a failed one, and the report of `make pnr-report` (one line a run) then fails the target for any run that failed or missed (outside CI; `make pnr-<run>` runs one) |
 | `make netlist-x`, `make netlist-test` | the synthesized netlist from X in Icarus with every control output checked after reset, and `unicast` on the flattened netlist in Verilator (outside CI, after `make synth`) |
 
 `.ci/run` starts `make elab` in the background, runs `make -j2 lint test`, then `make formal` and `make mutants`, and
@@ -96,27 +96,47 @@ tree, the line says so.
 | planted fault of the decision pipeline (row 18) | killed by `commit_under_traffic` seed 1 (a commit never completes), which passes in 19 s on the unchanged tree (both before the shaper merge); build and run of the copy took 540 s of wall time with 2 build jobs | every planted fault killed | `make mutants` |
 | equivalence proof of planted fault 34 (`dv/mutants/prove.sh`) | proved by 1-induction in 44 s and 52 s of wall time in two runs at a load average of about 20, about 45 s of CPU time each, in place of the catching test run of 22 s | every planted fault killed or proved equivalent | `make mutants` |
 | top-level testbench build | 155 s of wall time with 8 jobs on an otherwise idle 8-core machine (874 s of CPU time), on the tree before the shaper merge; about 12 minutes with 6 jobs on the machine shared at a load average above 20 | at most 5 minutes | `make test` |
-| synthesis and pre-placement timing, whole design (tree before the exact close, the list check and the context discard change) | 1,825,699 cells (220,580 flip-flops), 637,898 um2 with 161 RAM macros, -141 ps worst setup slack with ideal clocks and no wires, 506 failing endpoints, all in the resume walk of the list engines (see known issues) | 320 MHz on ASAP7 | `make synth` |
+| synthesis and pre-placement timing, whole design | 2,026,900 cells (239,173 flip-flops), 695,903 um2 with 161 RAM macros, -188 ps worst setup slack with ideal clocks and no wires, +48 ps worst hold slack, all failing endpoints in the list check of the gate control list tables (see known issues); 32 min of wall time with the machine shared | 320 MHz on ASAP7 | `make synth` |
 
 ### Layout and netlist checks
 
 `make pnr` lays the design out unit by unit with the stock OpenROAD flow on ASAP7 at
 3,125 ps, from `syn/config.mk` and `syn/constraint.sdc`, with separate minimum and maximum
-delays on every input and output and the WC and BC corners. Units above about 60,000 cells
-(`ct_cfg`, `ct_decide`, `ct_psfp`, `ct_tx_port` and `ct_classify`) are laid out by their
-parts, and the run for the rest of such a unit places each part as a macro. The receive and
-transmit ports are laid out once, with `PORT` = 0. `make pnr-report` prints one line a run.
-Three runs have finished, each on a machine shared with other work:
+delays on every input and output (30% and 5% of the clock) and the WC and BC corners. Units
+above about 60,000 cells (`ct_cfg`, `ct_decide`, `ct_psfp`, `ct_tx_port` and `ct_classify`)
+are laid out by their parts, and the run for the rest of such a unit places each part as a
+macro. A part routes up to M5 with its power pins there, and the placing run connects it from
+its M6 straps (`syn/pdn_parent.tcl`). The configuration unit places its eight per-port register
+blocks (`ct_cfg_port_regs`), and the filtering unit its stream gate engine, with the rest of
+the stream gates laid out in its own run. The receive and transmit ports and the register
+blocks are laid out once, with `PORT` = 0. `make pnr-report` prints one line a run.
 
-| run | cells | routed | router DRC | WC setup / hold (ps) | BC setup / hold (ps) | wall time | make target |
+These runs were made in the present session, each on a machine shared with two to four
+other layouts. Runs marked stopped were ended to free the machine before they finished.
+
+| run | cells | routed | router DRC | WC setup / hold (ps) | BC setup / hold (ps) | result | make target |
 |---|---|---|---|---|---|---|---|
-| `ct_tbl_route` | 10,979 placed (7,208 from synthesis) | all 14,161 nets | 0 | +399 / +40 | +784 / +37 | 1 h 37 min, 10.3 GB | `make pnr-ct_tbl_route` |
-| `ct_time` | 4,487 | all 4,543 nets | 0 | +1,798 / +15 | +2,007 / +32 | 1 h 13 min, 1.9 GB | `make pnr-ct_time` |
-| `ct_rst_sync` | 16 | all 17 nets | 0 | +2,004 / +75 | +2,103 / +34 | under 5 min | `make pnr-ct_rst_sync` |
+| `ct_rst_sync` | 16 | all 17 nets | 0 | +2,004 / +75 | +2,103 / +34 | pass | `make pnr-ct_rst_sync` |
+| `ct_time` | 4,379 | all 4,435 nets | 0 | +858 / +16 | +1,563 / +28 | pass, 12 min | `make pnr-ct_time` |
+| `ct_tbl_route` | 10,979 | all 14,161 nets | 0 | +399 / +40 | +784 / +37 | pass | `make pnr-ct_tbl_route` |
+| `ct_cfg_port_regs` (part) | 7,827 | all 7,826 nets | 0 | +1,320 / +27 | +1,770 / +39 | pass, routed up to M5 | `make pnr-ct_cfg_port_regs` |
+| `ct_tx_ctx` (part) | 17,928 | all 18,498 nets | 0 | +632 / +34 | +1,153 / +37 | pass, routed up to M5 | `make pnr-ct_tx_ctx` |
+| `ct_buffer` | | | | -307 setup, -475 hold after global routing | | fail, stopped in hold repair | `make pnr-ct_buffer` |
+| `ct_gcl_tables` | | | | -614 hold after clock tree synthesis | | fail, stopped in hold repair after 2 h | `make pnr-ct_gcl_tables` |
+| `ct_rx_port` | | | | +775 setup after placement, -216 hold on 3,386 endpoints after clock tree synthesis | | stopped in hold repair | `make pnr-ct_rx_port` |
+| `ct_fdb` (part) | | | | -319 hold after clock tree synthesis | | fail, hold repair reached its buffer limit | `make pnr-ct_fdb` |
+| `ct_meter` (part) | | | | -57 hold after clock tree synthesis | | fail, hold repair reached its buffer limit | `make pnr-ct_meter` |
+| `ct_cfg` | | | | -413 setup (`port_cfg_o`), -581 hold after clock tree synthesis | | stopped in global routing | `make pnr-ct_cfg` |
 
-`ct_buffer` failed detailed placement at the default 40% utilization (21 buffers found no
-site between its 28 RAM macros). A second attempt at 25% was stopped unfinished in global
-placement, and a run of `ct_fdb` was stopped in clock tree synthesis, both to free the machine.
+The runs above were made with a 2 um macro halo, except the buffer (10 um at 30% utilization)
+and the configuration unit (10 um at 10%, after a first attempt with 2 um failed detailed
+placement), and the parts at 40% utilization. The present settings
+(a 10 um halo everywhere, 30% for parts and for the buffer and the queue manager) follow from
+those failures, and no run has been made with them. `ct_rcvy` failed detailed placement with
+the 2 um halo, `ct_stream_gate_engine` finished global routing with congestion on four layers
+at 40%, and the detailed routing of `ct_scheduler` was ended by the machine's out-of-memory
+handler at 9.6 GB while three other layouts ran. `ct_stats`, `ct_queue_mgr`, `ct_gcl_engine`,
+`ct_sid_table`, `ct_decide`, `ct_psfp`, `ct_tx_port` and `ct_classify` were not run.
 
 `make netlist-x` starts a synthesized netlist from X in Icarus and checks that every control
 output is known after reset, and that it is not without a reset. It passed on the flow
@@ -135,46 +155,47 @@ once for each unit in the table below and once for the top level with those unit
 then links all netlists into one design and times it at the slow corner (SS, RVT) against the 3.125 ns
 clock, inter-unit paths included. The figures have no wire load and no buffering of high-fanout nets, so
 they are an estimate ahead of layout. Recovery and removal checks are off, because the reset tree is not
-buffered before placement, and the fast corner and hold were not examined. The eight receive and eight transmit ports are timed from one netlist each, built
+buffered before placement. Hold is checked at the slow corner with ideal clocks only, and the fast
+corner was not examined. The eight receive and eight transmit ports are timed from one netlist each, built
 with `PORT` = 0, because the port number only sets a constant. One flow run over the whole design was killed
 by the machine's out-of-memory handler at 5.2 GB, 17 minutes into synthesis, which is why the units are
 built apart.
 
 | unit | instance | cells | flip-flops | area (um2) | worst setup slack (ps) | worst path, start to end |
 |---|---|---|---|---|---|---|
-| receive ports (8) | `g_rx` | 385,168 | 75,128 | 54,836 | +1,064 | `u_cfg/u_commit/ver_o` to `g_rx[0].u_rx_port/u_ip_fifo/count_o[1]` |
-| transmit ports (8) | `g_tx` | 905,136 | 72,656 | 112,719 | -141 | `u_time.now_o[2]` to `g_tx[0].u_tx_port/u_gcl/u_phase/high_q[31]` |
-| lookup | `u_classify` | 150,568 | 17,084 | 128,668 | +1,260 | `u_cfg/u_commit/ver_o` to `u_classify/hdr_q[162]` |
+| receive ports (8) | `g_rx` | 385,168 | 75,128 | 54,836 | +1,075 | `u_cfg/u_commit/ver_o` to `g_rx[0].u_rx_port/u_ip_fifo/count_o[1]` |
+| transmit ports (8) | `g_tx` | 1,050,872 | 88,176 | 131,675 | +49 | `u_time.now_o[2]` to `g_tx[0].u_tx_port/u_gcl/u_eval/ttc_o[145]` |
+| lookup | `u_classify` | 150,568 | 17,084 | 128,668 | +1,322 | `u_cfg/u_commit/ver_o` to `u_classify/r0_hdr_q[102]` |
 | filters, gates and meters | `u_psfp` | 106,635 | 13,947 | 49,912 | +838 | `u_psfp/u_meter/g_state[0].u_state` to `u_psfp/u_meter/c_refill_c_q[45]` |
-| decision pipeline | `u_decide` | 64,029 | 10,893 | 52,123 | +1,099 | `u_queue_mgr/g_next[0].u_next_frame.link_state_q[0]` to `u_decide/u_rcvy/u_cnt_ram` |
-| queue manager | `u_queue_mgr` | 52,254 | 7,264 | 94,021 | +1,111 | `u_cfg/u_commit/ver_o` to `u_queue_mgr/port_cells_q[12]` |
-| configuration | `u_cfg` | 79,427 | 8,475 | 9,973 | +1,399 | `u_time.now_o[2]` to `u_cfg/u_commit/state_q[7]` |
-| counters | `u_stats` | 51,262 | 11,389 | 19,943 | +1,029 | `paddr_i[10]` to `u_stats/rd_data_o[16]` |
-| cell buffer | `u_buffer` | 10,173 | 1,509 | 102,058 | +1,488 | `u_cfg/ready_o` to `u_buffer/u_free_list/list_count_q[9]` |
-| gate control list tables | `u_sched_tables` | 9,995 | 1,180 | 12,260 | +1,826 | `u_cfg/ready_o` to `u_sched_tables/rsp_o[526]` |
-| table command routing | `u_tbl_route` | 7,208 | 543 | 852 | +2,145 | `u_cfg/ready_o` to `u_tbl_route/done_req_o[512]` |
-| top level, block time and reset synchronizer | `u_time`, `u_rst_sync`, glue | 3,844 | 512 | 532 | +1,820 | `u_time.sec_q[1]` to `u_time.prev_sec_next_q[47]` |
-| output ports | | | | | +1,214 | `penable_i` to `pslverr_o` |
+| decision pipeline | `u_decide` | 64,042 | 10,893 | 52,128 | +1,099 | `u_queue_mgr/g_next[0].u_next_frame.link_state_q[0]` to `u_decide/u_rcvy/u_cnt_ram` |
+| queue manager | `u_queue_mgr` | 52,254 | 7,264 | 94,021 | +1,079 | `u_cfg/u_commit/ver_o` to `u_queue_mgr/port_cells_q[12]` |
+| configuration | `u_cfg` | 91,662 | 8,474 | 10,914 | +1,147 | `psel_i` to `u_cfg/u_commit/reached_q` |
+| counters | `u_stats` | 51,262 | 11,389 | 19,943 | +1,076 | `paddr_i[7]` to `u_stats/high_q[114]` |
+| cell buffer | `u_buffer` | 10,173 | 1,509 | 102,058 | +1,473 | `u_cfg/ready_o` to `u_buffer/u_free_list/list_count_q[9]` |
+| gate control list tables | `u_sched_tables` | 53,160 | 4,254 | 50,355 | -188 | `u_time.now_o[2]` to `u_sched_tables/g_list_check[6].u_check/read_index_q[7]` |
+| table command routing | `u_tbl_route` | 7,208 | 543 | 852 | +2,166 | `u_cfg/ready_o` to `u_tbl_route/done_req_o[512]` |
+| block time | `u_time` | 509 | 509 | 193 | +1,894 | `u_time.now_o[5]` to `u_time.now_o[41]` |
+| top level glue and reset synchronizer | `u_rst_sync`, glue | 3,387 | 3 | 348 | +2,996 | |
+| output ports | | | | | +1,214 | `psel_i` to `pslverr_o` |
 
-The table is from one `make -j2 synth` of the tree before the exact close, the list check and
-the context discard change, which took 1 h 17 min of wall time and at most 7.2 GB on the shared machine. The worst
-setup slack is -141 ps, on 506 endpoints in the resume walk of every transmit port's list engine
-(`u_gcl/u_phase/high_q`): the block time reaches 152 loads through one inverter (585 ps, because
-nothing is buffered before placement), passes the engine's cancel and resume decision that starts the
-walk, and ends in a 40-bit increment. The walk now registers its start, lead and time one cycle
-before use, which this tree carries, but the whole design was not synthesized again after that or
-after the exact close. A generic Yosys synthesis of the transmit port alone (flattened, before technology
-mapping) gave 85,984 cells and 8,851 flip-flops before the exact close and 101,517 cells and 10,656
-flip-flops with it, on commit 10270ce before the later shaper and list engine mends. Most of the growth is in the per-class stages of the far close, the saved front
-for a cancel, the two entry-0 results and the two extra window slots. The gate control list tables grow
-from 11,936 to 39,529 generic cells with the eight list checks, and their RAM words from 42 to 186 bits,
-which maps each bank of each port to a 256 x 256 macro instead of a 256 x 64 one.
+The table is from one `make synth` of the present tree, which took 32 min of wall time on the
+machine shared with three layouts, and 8.0 GB for the timing step. The worst setup slack is
+-188 ps, on 500 endpoints of the list checks in the gate control list tables. The path starts
+at the block time, which reaches 157 loads of one transmit port through a single inverter
+(610 ps, because nothing is buffered before placement), runs through the list engine's next
+transition compare and the entry-0 reader's read request, and ends in the list check's state,
+which advances only in the cycles that the engine's read leaves it. Three earlier stages of
+the same path were cut in this tree (the commit's flip now leaves a flip-flop, and the engine's
+read request no longer passes through the check or the other table accesses on its way to the
+RAM), which took the figure from -450 ps to -188 ps. The port registers of the configuration unit grew by
+11,367 cells when they became one module per port, mostly in the selection of the
+operational and admin views, which each block now gives out whole.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- A flow synthesis of the transmit port alone on commit c100400, which is before the shaper's send window took in the selection cycle's advance and before it was appended to a running window, and before the mends of the list engine's step during the list check and of the egress underrun check (pre-placement, slow corner, 30% of the clock as input and output delay) fails setup by 760 ps on 157 endpoints: the worst path runs from the block time through the list engine's cancel and resume decision and the entry-0 reader's list change to the read address of the list tables, and a second one from the block time through the window's countdowns to the close output (-80 ps). Both are to be fixed in the RTL (issuing the entry-0 read before the list change is known brought a trial to -24 ps), and the registered start of the resume walk already moved `u_phase` from -160 ps to +413 ps.
+- `make synth` fails. The linked timing of the present tree misses setup by 188 ps on 500 endpoints in the list checks of the gate control list tables, on a path from the block time through the list engine's next-transition compare and its entry-0 read request into the check's state, which advances only in the slots the engine leaves. 610 ps of it is one unbuffered inverter that drives 157 loads of the block time, which placement would buffer, but the target times the netlists as synthesized. Taking the engine's read out of the check's next state needs the check to learn of a lost slot a cycle later, which was not done.
 - The look-ahead close saturates about 256 ns below the specification's 262,143 ns, because it is counted from the previous cycle's block time. On a 100M port whose stream holds frames ending more than about 96 us ahead, this can choose a frame later than the rule allows, but never send one wrongly.
 - A far close computed just before a very short segment cut at a commit's effective time can be reported up to 4 cycles early.
 - The exact close grows the transmit port by 15,533 generic cells (18%) and 1,805 flip-flops, and the list check grows the gate control list tables by 27,593 generic cells and widens their RAM words from 42 to 186 bits.
@@ -186,8 +207,7 @@ Each line gives the issue and its reason.
 - The per-class counters count frames only. Per-class byte counters would pass the 4,096-bit limit for flip-flops and need a RAM with an update queue.
 - The 1,518-byte full load at 20,000 frames per port has never run to completion. It needs about 79 million cycles, and the best speed measured for it is 8,900 cycles per second (single-threaded `-O2` build, shared machine), which is about two and a half hours and misses the one-hour target for `make target-load`. A profile of a 64-byte load puts over 80% of the time in the evaluation of the design itself, so the testbench alone cannot close the gap, and a four-thread build of the design ran slower than one thread on the shared machine.
 - The scheduler chooses a frame 256 ns (the egress lead) ahead of its gate and measures the guard band from that time, so no frame is chosen in the last 256 ns before its gate closes, and a short frame that would still fit there is refused.
-- The timing figures are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout, and only one unit has been laid out.
-- The whole-design synthesis and timing figures come from the tree before the credit-based shapers, the per-class maximum SDU and counters, the look-ahead guard band change, the recovery flag rewrite and the file splits, so those changes are timed only where the section above says so.
+- The timing figures of `make synth` are taken before placement, with ideal clocks, no wires and no buffering, so the margins will shrink in layout. The layouts made so far are in the section above.
 - A frame that no longer fits when its stream becomes free, because the MAC took the previous frame slower than the line rate, waits in its egress context and holds its stream until a window in which it fits. A frame that fits no window of the list is discarded instead.
 - The 2 us bound on the discard of a frame that fits no window was measured only in the egress port unit testbench (at most 858 ns for a frame discarded from an egress context, which reads at most the two cells it had staged), and it is not checked at the top level under load.
 - A CANCEL that comes after the normal end of a stretched cycle keeps the stretched gate state for 1,536 ns before the old list resumes, because the stretch has already been shown at the port. A class that the stretch closes stays closed that long.
@@ -210,11 +230,11 @@ Each line gives the issue and its reason.
 - Row 46 of the planted faults (`fetched_q` of the list check after a stop) cannot be killed either, because the start that ends the idle state clears the flag before it is read, and it is proved equivalent in the same way (`dv/mutants/check_fetched_equiv.sv`, 1-induction in 56 s). Row 48 (the reset value of the far close's run past the effective time, which is loaded in every cycle and not read in the first cycle after a reset) is proved equivalent by `dv/mutants/far_after_eff_equiv.sv` (46 s).
 - Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), cannot be killed by a test, because every gate of a group has its cycle time loaded before the walk reads it. It is proved equivalent instead, by a SymbiYosys miter of the module against the row's copy in which every other register agrees and `cycle_q` may differ only while its gate waits for its load (`dv/mutants/resume_cycle_equiv.sv`). eqy left the module undecided, because its induction cannot carry that relation and a walk can take about a thousand cycles. A change to the resume's states or load order can leave the proof undecided, and then `make mutants` fails until the relation is updated. Rows 9 and 10 remain waived. The same kind of proof of the scheduler, which contains the credit-based shapers, was still undecided after 5 to 16 minutes with each of five engines (k-induction with bitwuzla, yices and boolector, abc pdr, and abc scorr before pdr), and row 9 also needs the frame-end contract that `a_order_no_underflow` checks as an assumption.
 - `.ci/run` misses its 15-minute aim. Its last run, on a clean clone with an empty HOME of a tree that differs from this one only in the README and in one table lookup helper of the testbench that two tests now share (after which `make lint-tb`, `learn_burst`, `learn_relocation`, `fdb_insert_relocation` and row 51 were run again and passed or killed), passed in 1,364 s on an otherwise idle 8-core machine: lint and tests took 642 s (8 unit checks and 87 top-level runs pass, with no known failures), formal ended clean at 649 s, and the 50 planted faults took 715 s (45 killed, 3 proved equivalent, rows 9 and 10 waived). The top-level testbench took 392 s to build, beside lint and the unit testbench builds, against its 5-minute aim. Coverage is not part of `.ci/run`, so the 30-minute aim for a run that includes coverage, formal and all planted faults has not been measured.
-- The whole-design synthesis of `make synth` was run on the tree before the exact close, the list check and the context discard change, so those are timed only where the sections above say so. It failed setup by 141 ps on 506 endpoints, all in the resume walk of the list engine (`u_gcl/u_phase/high_q`), from the block time through the cancel decision into a 40-bit increment. The walk's start is now registered, which this tree carries, but the whole design was not synthesized again.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The release is proved with one-cell frames and completions from three contexts, and at full size its free bound is only asserted in simulation (`a_free_bound` in the buffer unit testbench). The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
 - `make coverage` fails because two cover points are never hit: `c_far_after_cancel` of the list engine and `c_reset_over_forward` of sequence recovery, which the recovery unit case `reset_over_forward` is meant to hit. Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, so the register reads of `class_read` and `sched_read` in `ct_cfg_port` (11 lines and 11 branches) and the first two arms of `run_before` in `ct_gcl_check` (4 lines and 2 branches) are counted as missed even when they run. For the same reason the data cannot show whether the excluded default arms of `class_read` and `sched_read` are ever reached. Coverage is not part of `.ci/run`, because the instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim.
-- `make pnr` has run for `ct_tbl_route`, `ct_time` and `ct_rst_sync` only, `ct_buffer` failed detailed placement at 40% utilization and its second attempt did not finish, and the runs that place parts as macros have not gone past synthesis. `ct_cfg_port` alone is 69,134 cells, above what one run can route on this machine, and has no submodules to split by. The sizes of `ct_sid_table`, `ct_fdb` and `ct_rcvy` as runs of their own are not measured. Units with many pins and little logic need a low utilization for pin placement (5% for `ct_tbl_route`), which costs router time and memory.
+- `make pnr` fails. Every run with a large die (about 25,000 cells or more, or many RAM macros) that reached clock tree synthesis misses hold at its inputs, because the clock tree of a unit laid out alone puts about 0.4 to 1.1 ns of latency at its flip-flops, while the constraints let an input change 5% of the clock (156 ps) after the ideal edge at the pin, so each input path needs that latency as added delay. Hold repair stalled (gate control list tables -614 ps, buffer -475 ps, receive port -216 ps on 3,386 endpoints) or reached its limit of inserted buffers (forwarding database -319 ps, meter -57 ps). Outputs of the large dies miss setup for the same latency (buffer -307 ps on `wr_ready_o`, which is also combinational from the read requests, and configuration unit -413 ps on `port_cfg_o`). At the top level both ends of such a path sit behind the same clock tree, so a budget that counts the clock latency at a unit's pins would model it, but that changes the port delays of the constraints and was not done.
+- `make pnr` has not run `ct_stats`, `ct_queue_mgr`, `ct_gcl_engine`, `ct_sid_table`, `ct_decide`, `ct_psfp`, `ct_tx_port` or `ct_classify`, and `ct_rcvy`, `ct_stream_gate_engine` and `ct_scheduler` failed for reasons that the present settings address (macro halo, utilization of parts) or that came from the shared machine (memory), and were not run again. No run has been made with the present halo and utilization settings. `ct_sid_table` is 88,461 cells with its hashes, 78,791 of them in the one module, which has no submodules to split it by. Two runs at a time can pass 24 GB of memory in detailed routing (9.6 GB for the scheduler part alone), and `PNR_JOBS=1` avoids that at twice the wall time.
 - `make netlist-test` and `make netlist-x` have not run on the whole switch: the Icarus compile of the linked netlist needs more than 14 GB, and the Verilator build of the flattened netlist has never been compiled. The netlist checks use the project's own RAM models, which hold read data between reads, where the platform's model drives X.
 - A unit laid out alone budgets 30% of the clock at its inputs and outputs, so a path that is combinational on both sides of a unit boundary is timed only by the linked timing of `make synth`.
 - The relocation of forwarding database entries was reviewed after the plan's review, from the specification alone (DR-24 to DR-34). The lower aging bound is tested on seed 1 of the lookup unit testbench only, because its case takes about three million cycles.
