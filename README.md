@@ -229,7 +229,7 @@ Each line gives the issue and its reason.
 - `reset_decision_sweep` sweeps the reset over one 64-byte broadcast from one 10G port only, so a stage that holds a frame longer for a 1G source, a longer frame or a stream copy is caught at fewer offsets or not at all. Rows 51 and 52 are caught by top-level tests only, and neither the lookup nor any other unit testbench has a case for them.
 - Row 46 of the planted faults (`fetched_q` of the list check after a stop) cannot be killed either, because the start that ends the idle state clears the flag before it is read, and it is proved equivalent in the same way (`dv/mutants/check_fetched_equiv.sv`, 1-induction in 56 s). Row 48 (the reset value of the far close's run past the effective time, which is loaded in every cycle and not read in the first cycle after a reset) is proved equivalent by `dv/mutants/far_after_eff_equiv.sv` (46 s).
 - Row 34 of the planted faults, the reset value of the stream gate resume's cycle register (`cycle_q`), cannot be killed by a test, because every gate of a group has its cycle time loaded before the walk reads it. It is proved equivalent instead, by a SymbiYosys miter of the module against the row's copy in which every other register agrees and `cycle_q` may differ only while its gate waits for its load (`dv/mutants/resume_cycle_equiv.sv`). eqy left the module undecided, because its induction cannot carry that relation and a walk can take about a thousand cycles. A change to the resume's states or load order can leave the proof undecided, and then `make mutants` fails until the relation is updated. Rows 9 and 10 remain waived. The same kind of proof of the scheduler, which contains the credit-based shapers, was still undecided after 5 to 16 minutes with each of five engines (k-induction with bitwuzla, yices and boolector, abc pdr, and abc scorr before pdr), and row 9 also needs the frame-end contract that `a_order_no_underflow` checks as an assumption.
-- `.ci/run` misses its 15-minute aim. Its last run, on a clean clone with an empty HOME of a tree that differs from this one only in the README and in one table lookup helper of the testbench that two tests now share (after which `make lint-tb`, `learn_burst`, `learn_relocation`, `fdb_insert_relocation` and row 51 were run again and passed or killed), passed in 1,364 s on an otherwise idle 8-core machine: lint and tests took 642 s (8 unit checks and 87 top-level runs pass, with no known failures), formal ended clean at 649 s, and the 50 planted faults took 715 s (45 killed, 3 proved equivalent, rows 9 and 10 waived). The top-level testbench took 392 s to build, beside lint and the unit testbench builds, against its 5-minute aim. Coverage is not part of `.ci/run`, so the 30-minute aim for a run that includes coverage, formal and all planted faults has not been measured.
+- `.ci/run` misses its 15-minute aim. Its last run, on a clean clone with an empty HOME of a tree that differs from this one only in the README and in the comment table of run sizes in `syn/syn.mk`, passed in 1,820 s on an 8-core machine that was otherwise idle: lint and tests took 799 s (8 unit checks and 87 top-level runs pass, with no known failures), formal ended clean at 811 s, and the 50 planted faults took the rest (45 killed, 3 proved equivalent, rows 9 and 10 waived). The top-level testbench build time was not read out of that run. Coverage is not part of `.ci/run`, so the 30-minute aim for a run that includes coverage, formal and all planted faults has not been measured.
 - `make formal` does not prove the linked queues of the queue manager (only the reference counts of the release, with discarded heads), the bound on the buffer's write slots, the receive FIFOs' skid registers or the queue manager's enqueue register. The release is proved with one-cell frames and completions from three contexts, and at full size its free bound is only asserted in simulation (`a_free_bound` in the buffer unit testbench). The free list proof is bounded to 10 cycles at 8 cells, which does not reach the reuse of cells from the linked list, and the commit engine is proved at an 8-bit block time and a 4-bit cycle time through its parameters.
 - The buffer's write arbiter shares one round-robin pointer between the 10G and 1G ports. A proof trace in which 1G ports wrote back to back, which line rate does not allow, kept port 7 waiting for more than 24 cycles. With every port limited to its line rate the bound was not decided.
 - `make coverage` fails because two cover points are never hit: `c_far_after_cancel` of the list engine and `c_reset_over_forward` of sequence recovery, which the recovery unit case `reset_over_forward` is meant to hit. Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, so the register reads of `class_read` and `sched_read` in `ct_cfg_port` (11 lines and 11 branches) and the first two arms of `run_before` in `ct_gcl_check` (4 lines and 2 branches) are counted as missed even when they run. For the same reason the data cannot show whether the excluded default arms of `class_read` and `sched_read` are ever reached. Coverage is not part of `.ci/run`, because the instrumented model runs at about half the speed of the plain one (1.9 times the CPU time on three tests), which would take the run past its 30-minute aim.
