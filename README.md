@@ -111,8 +111,10 @@ blocks (`ct_cfg_port_regs`), and the filtering unit its stream gate engine, with
 the stream gates laid out in its own run. The receive and transmit ports and the register
 blocks are laid out once, with `PORT` = 0. `make pnr-report` prints one line a run.
 
-These runs were made in the present session, each on a machine shared with two to four
-other layouts. Runs marked stopped were ended to free the machine before they finished.
+Each run was made on a machine shared with two to four other layouts, and runs marked
+stopped were ended to free the machine before they finished. The `ct_gcl_tables` run is from
+the tree before the changes to its RAM request multiplexer and to the list check's request.
+The RTL of every other unit in the table is unchanged since its run.
 
 | run | cells | routed | router DRC | WC setup / hold (ps) | BC setup / hold (ps) | result | make target |
 |---|---|---|---|---|---|---|---|
